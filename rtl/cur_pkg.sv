@@ -259,13 +259,13 @@ package cur_pkg;
 
   // Completion record in memory: 16 bytes
   typedef struct packed {
-    logic [31:0]       error_pos;
-    logic [BagW-1:0]   error_bag;
-    logic [BagW-1:0]   bags_emitted;
+    logic [31:0]         error_pos;
+    logic [BagW-1:0]     error_bag;
+    logic [BagW-1:0]     bags_emitted;
     logic [DescIdxW-1:0] desc_index;
-    logic [6:0]        reserved_09;
-    logic              zeroed;
-    status_e           status;
+    logic [6:0]          reserved_09;
+    logic                zeroed;
+    status_e             status;
   } cpl_rec_t;
 
   // Job table entry, valid from admission until the completion record is written
@@ -422,11 +422,11 @@ package cur_pkg;
   // idx to split: bag stream, one END per job
   typedef struct packed {
     logic [JobW-1:0] job;
-    logic            last;     // END entry: no bag, closes the job
-    status_e         status;   // END: OK or the offset error
-    logic [BagW-1:0] bag;      // bag sequence; END: bag count, or f on error
-    logic [PosW-1:0] start;    // first index position of the bag
-    logic [LenW-1:0] len;      // index count of the bag
+    logic            last;    // END entry: no bag, closes the job
+    status_e         status;  // END: OK or the offset error
+    logic [BagW-1:0] bag;     // bag sequence; END: bag count, or f on error
+    logic [PosW-1:0] start;   // first index position of the bag
+    logic [LenW-1:0] len;     // index count of the bag
   } bag_t;
 
   // split to merge: admission record in window order
@@ -453,8 +453,8 @@ package cur_pkg;
     logic [JobW-1:0]     job;
     logic [BagW-1:0]     bag;
     logic [ChunkW-1:0]   chunk;
-    logic [PosW-1:0]     start;   // first index position of the chunk
-    logic [InChunkW-1:0] count;   // indices in the chunk, 1 to 4096
+    logic [PosW-1:0]     start;  // first index position of the chunk
+    logic [InChunkW-1:0] count;  // indices in the chunk, 1 to 4096
   } fetch_t;
 
   // split to idx: slot grant (or cancel) for a chunk whose first block is present
@@ -463,7 +463,7 @@ package cur_pkg;
     logic             cancel;
     logic [PortW-1:0] port;
     logic [RedW-1:0]  reducer;
-    logic [SlotW-1:0] slot;        // base slot of the group
+    logic [SlotW-1:0] slot;     // base slot of the group
   } grant_t;
 
   // idx to gather: up to four consecutive index entries of one chunk
@@ -475,48 +475,48 @@ package cur_pkg;
     logic [WinW-1:0]        win;
     logic [JobW-1:0]        job;
     logic [BagW-1:0]        bag;
-    logic [InChunkW-1:0]    pos;       // position in chunk of entry 0
-    logic [2:0]             count;     // valid entries, 1 to 4
-    logic                   last;      // the chunk's last entry is in this quad
-    logic                   err;       // index or weight read failed
+    logic [InChunkW-1:0]    pos;      // position in chunk of entry 0
+    logic [2:0]             count;    // valid entries, 1 to 4
+    logic                   last;     // the chunk's last entry is in this quad
+    logic                   err;      // index or weight read failed
     logic [3:0][IndexW-1:0] index;
     logic [3:0][FpW-1:0]    weight;
   } quad_t;
 
   // gather to rob: one read, or one entry without a read
   typedef enum logic [1:0] {
-    RdRow  = 2'd0,   // row data read
-    RdZero = 2'd1,   // out of range, zero policy: a row of +0
-    RdEnd  = 2'd2,   // chunk end after trailing padding: no row
-    RdErr  = 2'd3    // out of range (abort policy) or index read error: no row
+    RdRow  = 2'd0,  // row data read
+    RdZero = 2'd1,  // out of range, zero policy: a row of +0
+    RdEnd  = 2'd2,  // chunk end after trailing padding: no row
+    RdErr  = 2'd3   // out of range (abort policy) or index read error: no row
   } rd_kind_e;
 
   typedef struct packed {
     rd_kind_e            kind;
-    logic [AddrW-1:0]    addr;       // 64-byte aligned
-    logic [7:0]          len;        // beats - 1
-    logic                row_first;  // first read of the row
-    logic                row_last;   // last read of the row
-    logic                chunk_last; // last row of the chunk
-    logic [5:0]          offset;     // row start byte in its first beat
+    logic [AddrW-1:0]    addr;        // 64-byte aligned
+    logic [7:0]          len;         // beats - 1
+    logic                row_first;   // first read of the row
+    logic                row_last;    // last read of the row
+    logic                chunk_last;  // last row of the chunk
+    logic [5:0]          offset;      // row start byte in its first beat
     logic [RedW-1:0]     reducer;
     logic [SlotW-1:0]    slot;
     logic [WinW-1:0]     win;
     logic [JobW-1:0]     job;
     logic [BagW-1:0]     bag;
-    logic [InChunkW-1:0] pos;        // position in chunk
-    status_e             status;     // RdErr: OutOfRange or ReadError
+    logic [InChunkW-1:0] pos;         // position in chunk
+    status_e             status;      // RdErr: OutOfRange or ReadError
     logic [FpW-1:0]      weight;
   } rd_t;
 
   // rob to unpack: one beat of a row, or one no-read entry
   typedef struct packed {
     rd_kind_e            kind;
-    logic                row_first;  // first beat of the row
-    logic                row_last;   // last beat of the row
-    logic                chunk_last; // with row_last: last row of the chunk
-    status_e             status;     // ReadError on SLVERR or DECERR, or the entry's status
-    logic [5:0]          offset;     // row start byte in its first beat
+    logic                row_first;   // first beat of the row
+    logic                row_last;    // last beat of the row
+    logic                chunk_last;  // with row_last: last row of the chunk
+    status_e             status;      // ReadError on SLVERR or DECERR, or the entry's status
+    logic [5:0]          offset;      // row start byte in its first beat
     logic [SlotW-1:0]    slot;
     logic [WinW-1:0]     win;
     logic [JobW-1:0]     job;
@@ -527,11 +527,11 @@ package cur_pkg;
 
   // unpack to reduce: one vector line of L lanes
   typedef struct packed {
-    rd_kind_e            kind;       // RdRow, RdZero (zeros), RdEnd, RdErr
-    logic [LineW-1:0]    line;       // line within the row
-    logic                row_last;   // last line of the row
-    logic                chunk_last; // with row_last: last row of the chunk
-    status_e             status;     // first error seen on this row or entry
+    rd_kind_e            kind;        // RdRow, RdZero (zeros), RdEnd, RdErr
+    logic [LineW-1:0]    line;        // line within the row
+    logic                row_last;    // last line of the row
+    logic                chunk_last;  // with row_last: last row of the chunk
+    status_e             status;      // first error seen on this row or entry
     logic [SlotW-1:0]    slot;
     logic [WinW-1:0]     win;
     logic [JobW-1:0]     job;
@@ -566,17 +566,17 @@ package cur_pkg;
 
   // merge to post: pooled line in bag order, or a job end token
   typedef struct packed {
-    logic              job_end;     // token: no data
-    logic [JobW-1:0]   job;
-    logic [BagW-1:0]   bag;
-    logic [LineW-1:0]  line;
-    logic              last;        // last line of the bag
-    logic              zeroed;
-    logic [LenW-1:0]   count;       // non-padding rows of the bag, on every line
-    status_e           status;      // token: job status
-    logic [BagW-1:0]   error_bag;   // token
-    logic [31:0]       error_pos;   // token
-    logic [BagW-1:0]   bags;        // token: bags emitted
+    logic             job_end;    // token: no data
+    logic [JobW-1:0]  job;
+    logic [BagW-1:0]  bag;
+    logic [LineW-1:0] line;
+    logic             last;       // last line of the bag
+    logic             zeroed;
+    logic [LenW-1:0]  count;      // non-padding rows of the bag, on every line
+    status_e          status;     // token: job status
+    logic [BagW-1:0]  error_bag;  // token
+    logic [31:0]      error_pos;  // token
+    logic [BagW-1:0]  bags;       // token: bags emitted
   } pooled_t;
 
   // post to out: one output beat, or a job end token

@@ -4,13 +4,13 @@ module cur_fifo #(
     parameter type         data_t = logic,
     parameter int unsigned Depth  = 2
 ) (
-    input  logic  clk_i,
-    input  logic  rst_ni,
-    input  logic  in_valid_i,
-    output logic  in_ready_o,
-    input  data_t in_data_i,
-    output logic  out_valid_o,
-    input  logic  out_ready_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic in_valid_i,
+    output logic in_ready_o,
+    input data_t in_data_i,
+    output logic out_valid_o,
+    input logic out_ready_i,
     output data_t out_data_o,
     output logic [$clog2(Depth+1)-1:0] count_o
 );
@@ -18,12 +18,12 @@ module cur_fifo #(
   localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned CountW = $clog2(Depth + 1);
 
-  data_t             store_q[Depth];
-  logic [  PtrW-1:0] write_ptr_q;
-  logic [  PtrW-1:0] read_ptr_q;
-  logic [CountW-1:0] count_q;
-  logic              push;
-  logic              pop;
+  data_t              store_q     [Depth];
+  logic  [  PtrW-1:0] write_ptr_q;
+  logic  [  PtrW-1:0] read_ptr_q;
+  logic  [CountW-1:0] count_q;
+  logic               push;
+  logic               pop;
 
   assign in_ready_o  = (count_q != CountW'(Depth));
   assign out_valid_o = (count_q != '0);
@@ -64,7 +64,9 @@ module cur_fifo #(
 
   a_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o));
+      out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_data_o
+  ));
 `endif
 
 endmodule

@@ -3,11 +3,11 @@
 module cur_rr_arb #(
     parameter int unsigned N = 4
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic [N-1:0]                 req_i,
-    input  logic                         advance_i,
-    output logic [N-1:0]                 grant_o,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic [                      N-1:0] req_i,
+    input  logic                               advance_i,
+    output logic [                      N-1:0] grant_o,
     output logic [(N > 1 ? $clog2(N) : 1)-1:0] index_o
 );
 

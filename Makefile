@@ -1,0 +1,52 @@
+# Curassow-SLS
+
+BUILD     ?= build
+BUILDS    := default reduced smallest largest
+RTL_F     := rtl/cur_sls_infer.f
+VENV      := $(BUILD)/venv
+PY        := $(VENV)/bin/python
+PY_PKGS   := numpy==2.4.6 ml-dtypes==0.7.0 softfloatpy==1.2.3.post1
+
+include tools/tools.mk
+
+.PHONY: all lint lint-verilator lint-slang test elab model synth pnr clean
+
+all: lint test elab
+
+$(PY):
+	python3 -m venv $(VENV)
+	$(VENV)/bin/pip install --quiet $(PY_PKGS)
+
+# Lint each shipped build
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for b in $(BUILDS); do \
+	  echo "lint: verilator $$b"; \
+	  verilator --lint-only -Wall --top-module cur_build_$$b rtl/lint/waivers.vlt \
+	    -f $(RTL_F) syn/builds/cur_build_$$b.sv || exit 1; \
+	done
+
+lint-slang:
+	@for b in $(BUILDS); do \
+	  echo "lint: slang $$b"; \
+	  slang --quiet --top cur_build_$$b -f $(RTL_F) syn/builds/cur_build_$$b.sv || exit 1; \
+	done
+
+# Self-checking unit and top-level tests
+test: $(PY)
+	CUR_SIM='$(SIM_CMD)' $(PY) dv/run_tests.py $(TEST_ARGS)
+
+# Elaboration checks: latches, loops, undriven and multiply driven nets
+elab:
+	@for b in $(BUILDS); do \
+	  echo "elab: $$b"; \
+	  $(ELAB_CMD) --top cur_build_$$b -f $(RTL_F) syn/builds/cur_build_$$b.sv || exit 1; \
+	done
+
+# Ordering models, outside CI
+model:
+	bash model/run.sh
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,8 @@
+`verilator_config
+
+// Assertions sample rst_ni in disable iff, beside the asynchronous reset of the flops
+lint_off -rule SYNCASYNCNET
+
+// Package helpers take the whole configuration struct and read only some of its fields
+lint_off -rule UNUSEDSIGNAL -file "*/cur_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/cur_pkg.sv"
