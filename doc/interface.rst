@@ -1,0 +1,1054 @@
+====================================
+Curassow-SLS interface specification
+====================================
+
+Design
+======
+
+Curassow-SLS is an embedding-bag engine. For every bag of a job it reads the
+table rows named by the bag's indices, reduces them into one pooled row and
+delivers the pooled rows in bag order. You place jobs as 128-byte descriptors
+in up to four descriptor rings in memory, and the block reports the outcome of
+every job in a 16-byte completion record that it writes to the ring's
+completion queue.
+
+The block reads rows through one, two or four 512-bit AXI4 read ports. A
+separate 128-bit AXI4 port reads descriptors, offsets, indices and weights and
+writes completion records. The inference variant (``cur_sls_infer``) streams
+pooled rows on a 512-bit AXI4-Stream port. The training variant
+(``cur_sls_train``) writes pooled rows to memory through a 512-bit AXI4 write
+port and also runs backward jobs, which update the table with SGD or row-wise
+Adagrad.
+
+Every pooled row is bit-exact. It depends on the job's inputs and its chunk size
+C only, never on the build parameters, the load or memory timing, so you can
+compute every expected output from this document. Inside the block each bag is
+cut into chunks of C indices, the chunks are reduced on several reducers at
+once, and a merge tree combines the chunk results in a fixed order.
+
+Status
+------
+
+The training variant is specified here but not built yet. Other features that
+are not built yet are listed in the known-issues list of the README.
+
+Build parameters
+----------------
+
+The build parameters below are visible to software through the BUILD0 and
+BUILD1 registers. Every other internal size is fixed and does not change any
+result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 15 35
+
+   * - Parameter
+     - Range
+     - Default
+     - Effect at the ports
+   * - Read ports P
+     - 1, 2, 4
+     - 4
+     - number of row read ports
+   * - Reducers
+     - 2 to 16
+     - 8
+     - throughput only
+   * - Lanes
+     - 8, 16, 32
+     - 16
+     - throughput only
+   * - Reads in flight per port
+     - 32 to 256, a power of two
+     - 256
+     - outstanding row reads per port
+   * - Jobs in flight
+     - 2 to 8
+     - 4
+     - jobs admitted and not yet completed, over all rings
+   * - Variant
+     - inference, training
+     - inference
+     - output port, backward jobs
+
+Ports
+=====
+
+Both variants share one clock, ``clk_i``, and one reset, ``rst_ni``. The port
+types are packed structs from the package ``cur_pkg`` and are type parameters of
+the top module, so an integration can pass its own struct types with the same
+fields.
+
+.. list-table:: Ports of ``cur_sls_infer``
+   :header-rows: 1
+   :widths: 22 8 25 45
+
+   * - Port
+     - Dir
+     - Type
+     - Protocol
+   * - ``clk_i``
+     - in
+     - 1 bit
+     - clock, 575 MHz target
+   * - ``rst_ni``
+     - in
+     - 1 bit
+     - active-low reset, asynchronous assertion
+   * - ``apb_req_i``
+     - in
+     - ``apb_req_t``
+     - APB4 slave request, 12-bit address, 32-bit data
+   * - ``apb_rsp_o``
+     - out
+     - ``apb_rsp_t``
+     - APB4 slave response
+   * - ``idx_axi_req_o``
+     - out
+     - ``idx_axi_req_t``
+     - AXI4 manager, 128-bit data, 64-bit address, 4-bit ID, read and write
+   * - ``idx_axi_rsp_i``
+     - in
+     - ``idx_axi_rsp_t``
+     - responses of the index port
+   * - ``row_axi_req_o[P]``
+     - out
+     - ``row_axi_req_t``
+     - AXI4 read manager, 512-bit data, 64-bit address, 8-bit ID
+   * - ``row_axi_rsp_i[P]``
+     - in
+     - ``row_axi_rsp_t``
+     - responses of the row ports
+   * - ``axis_req_o``
+     - out
+     - ``axis_req_t``
+     - AXI4-Stream master, 512-bit TDATA, TKEEP, TLAST, 35-bit TUSER
+   * - ``axis_rsp_i``
+     - in
+     - ``axis_rsp_t``
+     - TREADY
+   * - ``irq_o[4]``
+     - out
+     - 4 bits
+     - level interrupt per ring
+
+The training top ``cur_sls_train`` has the same ports except that
+``axis_req_o`` and ``axis_rsp_i`` are replaced by a 512-bit AXI4 write manager,
+``wr_axi_req_o`` and ``wr_axi_rsp_i`` (AW, W and B channels, 64-bit address).
+
+The structs carry these signals, named in lower case (for example
+``ar.addr``, ``ar_valid``, ``r.resp``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Struct
+     - Signals
+   * - ``apb_req_t``
+     - PSEL, PENABLE, PWRITE, PADDR[11:0], PWDATA[31:0], PSTRB[3:0], PPROT[2:0]
+   * - ``apb_rsp_t``
+     - PREADY, PRDATA[31:0], PSLVERR
+   * - ``row_axi_req_t``
+     - AR (ID[7:0], ADDR[63:0], LEN[7:0], SIZE, BURST, CACHE, PROT), ARVALID, RREADY
+   * - ``row_axi_rsp_t``
+     - ARREADY, R (ID[7:0], DATA[511:0], RESP, LAST), RVALID
+   * - ``idx_axi_req_t``
+     - AW and AR (ID[3:0], ADDR[63:0], LEN, SIZE, BURST, CACHE, PROT), AWVALID, W (DATA[127:0], STRB[15:0], LAST), WVALID, BREADY, ARVALID, RREADY
+   * - ``idx_axi_rsp_t``
+     - AWREADY, WREADY, B (ID, RESP), BVALID, ARREADY, R (ID, DATA[127:0], RESP, LAST), RVALID
+   * - ``axis_req_t``
+     - TDATA[511:0], TKEEP[63:0], TLAST, TUSER[34:0], TVALID
+   * - ``axis_rsp_t``
+     - TREADY
+
+AXI4 signals that the structs do not carry (lock, QoS, region and user) must be
+tied to their default values at integration. The block drives ARCACHE, AWCACHE,
+ARPROT and AWPROT with constants that carry no meaning for it.
+
+APB4 port
+---------
+
+The register file answers every access with no wait states outside reset, so
+PREADY is high in every access phase. An access to an unmapped address returns
+PSLVERR with read data 0 and changes nothing. A write to a read-only register is
+ignored and returns no error. Registers are 32 bits wide at byte addresses that
+are multiples of 4. Write every register with PSTRB all ones, because the result
+of a write with other strobes is not specified. PPROT is ignored.
+
+Index port
+----------
+
+The 128-bit port carries four streams, each on its own ID. Every transfer uses
+INCR bursts of 16-byte beats (ARSIZE and AWSIZE of 4) at an address that is a
+multiple of 16, and no burst crosses a 4 KB boundary. Data is little endian, so
+byte n of a beat is the memory byte at the beat's address plus n.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - ID
+     - Stream
+     - Transfers
+   * - 0
+     - descriptors, completions
+     - A descriptor read is one burst of 8 beats (ARLEN 7) at ring base + 128 x head. A completion write is one beat (AWLEN 0, WSTRB all ones, WLAST 1) at queue base + 16 x tail.
+   * - 1
+     - offsets
+     - reads of the offsets array
+   * - 2
+     - indices
+     - reads of the indices array
+   * - 3
+     - weights
+     - reads of the weights array, only when weights are enabled
+
+The memory returns the reads of one ID in order and may interleave data of
+different IDs. The block reads the beats that hold the entries it needs and may
+read a beat more than once. It may apply backpressure on R and B.
+
+Row read ports
+--------------
+
+Row port p issues up to the build's reads in flight at once. Each read has an
+ARID that no other outstanding read of the same port uses, ARSIZE of 6 (64
+bytes), INCR bursts, an ARADDR that is a multiple of 64 and an ARLEN of at most
+63, and it never crosses a 4 KB boundary. RREADY is high in every cycle outside
+reset, so the memory can return data at any rate. The memory may return reads
+in any order and interleave their beats. An R beat with RRESP of SLVERR or
+DECERR makes the row a read error.
+
+For every index that is neither padding nor out of range the block reads the
+row's bytes, from its address a to a + S - 1, with S the row size in bytes (see
+Rows below). It issues one read for every 4 KB page that the row touches, and
+each read covers exactly the 64-byte lines of the page that hold bytes of the
+row. A row named twice is read twice. Padding and out-of-range indices are never
+read. The order of reads across rows is not specified.
+
+Output stream
+-------------
+
+Pooled rows leave in bag order within a job, and jobs leave whole, one after
+another, in the order in which they were admitted. A pooled row of D elements
+of b bytes (4 for FP32, 2 for BF16 and FP16) occupies ceil(D x b / 64) beats.
+Every bag starts on a new beat, and element i sits at byte i x b of the bag's
+beats, little endian.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Signal
+     - Value
+   * - TDATA
+     - the bag's elements, bytes outside TKEEP carry no meaning
+   * - TKEEP
+     - all ones, except on the bag's last beat, which keeps the low (D x b mod 64) bytes, or all 64 when that is 0
+   * - TLAST
+     - high on the bag's last beat
+   * - TUSER[31:0]
+     - bag sequence number within the job
+   * - TUSER[32]
+     - zeroed flag, set on every beat of a bag that holds an out-of-range row zeroed under the zero policy
+   * - TUSER[34:33]
+     - ring of the job
+
+The payload is stable while TVALID is high and TREADY is low. A job that
+completes with an error emits the bags given in Errors below, and a job with a
+descriptor error emits nothing.
+
+Training write port
+-------------------
+
+The training variant writes a pooled row of bag b at output base + b x output
+stride, at any byte alignment, with WSTRB set on exactly the row's bytes. A
+backward job writes each updated table row at its own address in the table
+format and each Adagrad state word at state base + 4 x index. Write bursts are
+INCR with 64-byte beats and never cross a 4 KB boundary. The block chooses the
+AWIDs, and the memory may return B responses of different IDs in any order.
+
+Interrupts
+----------
+
+``irq_o[r]`` is high while ring r has its interrupt enable set and any bit of
+its interrupt status set. It is a level and falls when you clear the status.
+
+Clock and reset
+===============
+
+The block has one clock domain. Every port is synchronous to the rising edge of
+``clk_i``. ``rst_ni`` asserts asynchronously, and the block synchronizes its
+release, so the logic leaves reset on the second rising edge of ``clk_i`` after
+``rst_ni`` rises.
+
+A reset clears every register to its reset value, so all rings are disabled and
+not halted, every pointer and interrupt status is 0 and ``irq_o`` is low. Every
+job in flight is dropped without a completion record, and outstanding AXI
+transactions are abandoned. Memory keeps what was written before the reset.
+
+Every AXI and AXI4-Stream partner of the block must be reset with it and drop
+its outstanding transfers, so no response to a transfer from before the reset
+reaches the block after it. A fabric that cannot be reset with the block needs a
+guard outside the block's reset that completes or drops those transfers.
+
+While ``rst_ni`` is low, and until the internal release, no port accepts or
+starts a transfer. PREADY, AWVALID, WVALID, ARVALID, BREADY, RREADY and TVALID
+are low, and ``irq_o`` is low. After the release the block starts no transfer
+until you enable a ring. An APB transfer whose setup phase falls in the first
+cycle after ``rst_ni`` rises completes normally. Its access phase sees PREADY
+low until the internal release, and from then on the access is served like any
+other.
+
+Registers
+=========
+
+The register map has a global part and one window of 16 registers for each of
+the four rings. Ring r's registers sit at 0x100 + 0x40 x r plus the offset
+given below. Every address outside these is unmapped. Unused bits read 0.
+
+.. list-table:: Global registers
+   :header-rows: 1
+   :widths: 12 18 10 60
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - 0x000
+     - ID
+     - RO
+     - 0x4355534C
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+   * - 0x008
+     - BUILD0
+     - RO
+     - [31:24] jobs in flight, [23:16] lanes, [15:8] reducers, [7:0] read ports
+   * - 0x00C
+     - BUILD1
+     - RO
+     - [16] training variant, [15:0] reads in flight per port
+   * - 0x010
+     - IRQ_SUMMARY
+     - RO
+     - [3:0] ``irq_o``
+
+The default inference build reads 0x04100804 from BUILD0 and 0x00000100 from
+BUILD1.
+
+.. list-table:: Ring registers (offset within the ring's window)
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - 0x00
+     - CTRL
+     - RW
+     - [0] enable, [1] abort (write 1 to abort, reads 0), [2] interrupt enable
+   * - 0x04
+     - STATUS
+     - RO
+     - [0] halted, [1] busy (jobs of the ring in flight, or head differs from tail)
+   * - 0x08
+     - DESC_BASE_LO
+     - RW
+     - descriptor ring base [31:7], bits [6:0] read 0
+   * - 0x0C
+     - DESC_BASE_HI
+     - RW
+     - descriptor ring base [63:32]
+   * - 0x10
+     - DESC_SIZE
+     - RW
+     - [15:0] entries in the descriptor ring, 1 to 65535
+   * - 0x14
+     - DESC_TAIL
+     - RW
+     - [15:0] doorbell, the slot that software fills next
+   * - 0x18
+     - DESC_HEAD
+     - RO
+     - [15:0] the slot that the block fetches next
+   * - 0x1C
+     - CPL_BASE_LO
+     - RW
+     - completion queue base [31:4], bits [3:0] read 0
+   * - 0x20
+     - CPL_BASE_HI
+     - RW
+     - completion queue base [63:32]
+   * - 0x24
+     - CPL_SIZE
+     - RW
+     - [15:0] entries in the completion queue, 2 to 65535
+   * - 0x28
+     - CPL_HEAD
+     - RW
+     - [15:0] the record that software reads next
+   * - 0x2C
+     - CPL_TAIL
+     - RO
+     - [15:0] the record that the block writes next
+   * - 0x30
+     - IRQ_STATUS
+     - W1C
+     - [0] done, [1] error, [2] halted
+   * - 0x34
+     - ERR_STATUS
+     - RO
+     - [7:0] status, [31:16] descriptor index, of the latest error
+   * - 0x38
+     - ERR_BAG
+     - RO
+     - error bag of the latest error
+   * - 0x3C
+     - ERR_POS
+     - RO
+     - error position of the latest error
+
+Every register other than ID, VERSION, BUILD0 and BUILD1 resets to 0. The base
+and size registers take a write only while the ring is disabled and not busy,
+and ignore it otherwise. A write to DESC_SIZE also returns DESC_HEAD and
+DESC_TAIL to 0, and a write to CPL_SIZE returns CPL_HEAD and CPL_TAIL to 0.
+Write DESC_TAIL and CPL_HEAD only with values below their queue's size.
+
+The interrupt status bits are set by these events:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bit
+     - Set when
+   * - done
+     - a job whose descriptor has the interrupt bit set has its completion record written, whatever its status
+   * - error
+     - a job's completion record with a status other than 0x00 is written, or the ring halts on a descriptor read error or a completion write error
+   * - halted
+     - the ring halts, after an abort or on an error
+
+The error registers hold the status, descriptor index, bag and position of the
+latest event that set the error bit. Only a new error or a reset changes them.
+
+Rings and jobs
+==============
+
+Normal operation
+----------------
+
+Set up a ring while it is disabled and not busy. Write the descriptor ring base
+(128-byte aligned) and size, and the completion queue base (16-byte aligned)
+and size. Then set enable, and interrupt enable if you want ``irq_o``.
+
+To submit jobs, write each descriptor into slot DESC_TAIL of the ring (at
+descriptor ring base + 128 x slot), advance the slot modulo the ring size and
+write the new value to DESC_TAIL. The ring holds at most size - 1 pending
+descriptors, because head equal to tail means that none is pending. A ring of
+size 1 therefore never holds a job.
+
+The block fetches a descriptor of ring r when all of these hold:
+
+* the ring is enabled and not halted, and DESC_HEAD differs from DESC_TAIL,
+* fewer jobs are in flight, over all rings, than the build allows (BUILD0),
+* the ring's unread records plus its jobs in flight are below CPL_SIZE - 1.
+
+Rings that can fetch are served round-robin. The block reads the descriptor
+at slot DESC_HEAD, advances DESC_HEAD modulo the ring size and admits the job.
+From then on the job owns one completion entry.
+
+Jobs complete in the order in which they were admitted, over all rings, so the
+jobs of one ring complete in descriptor order. When a job completes, the block
+writes its record at completion queue base + 16 x CPL_TAIL and, once the write
+response has arrived, advances CPL_TAIL modulo the queue size and sets the
+interrupt status bits. The record of a forward job is written only after the
+last output beat of the job has been accepted (TREADY) or, in the training
+variant, after the last write response of its pooled rows has arrived.
+
+To consume records, read the record at CPL_HEAD and write the next value to
+CPL_HEAD. This frees the entry. A queue of size N holds at most N - 1 unread
+records, so a ring whose queue is full admits no job until you advance
+CPL_HEAD, while the other rings go on.
+
+You may reuse a descriptor slot once you have read the job's completion record.
+
+Disable and abort
+-----------------
+
+Clearing enable stops further fetches. The ring's jobs in flight finish
+normally, and pending descriptors stay pending.
+
+Writing 1 to abort halts the ring. Enable then reads 0, halted reads 1 and the
+halted interrupt status bit is set. Every job of the ring in flight completes
+with a record as described in Errors below, the ring fetches nothing more, and
+descriptors between head and tail stay pending. Writing enable = 1 clears halted
+and resumes fetching at DESC_HEAD. To drop the pending descriptors instead, write
+DESC_TAIL with the value of DESC_HEAD. Writing abort to a ring that is already
+halted changes nothing.
+
+Descriptor
+==========
+
+A descriptor is 128 bytes, little endian. Reserved fields are ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 25 53
+
+   * - Byte
+     - Bits
+     - Field
+     - Values
+   * - 0x00
+     - 63:0
+     - table base
+     - any byte address
+   * - 0x08
+     - 31:0
+     - row count
+     - rows in the table, an index must be below it
+   * - 0x0C
+     - 31:0
+     - row stride
+     - bytes from one row to the next, any value
+   * - 0x10
+     - 10:0
+     - dim D
+     - 1 to 1024
+   * - 0x10
+     - 11
+     - reserved
+     -
+   * - 0x10
+     - 14:12
+     - row format
+     - 0 FP32, 1 FP16, 2 BF16, 3 INT8, 4 INT4
+   * - 0x10
+     - 15
+     - reserved
+     -
+   * - 0x10
+     - 16
+     - 64-bit offsets
+     - 0 offsets are 32 bits, 1 offsets are 64 bits
+   * - 0x10
+     - 17
+     - 64-bit indices
+     - 0 indices are 32 bits, 1 indices are 64 bits
+   * - 0x10
+     - 18
+     - weights enable
+     - 1 reads one FP32 weight per index position
+   * - 0x10
+     - 19
+     - padding enable
+     - 1 skips indices equal to the padding index
+   * - 0x10
+     - 21:20
+     - pooling
+     - 0 sum, 1 weighted sum, 2 mean, 3 max
+   * - 0x10
+     - 23:22
+     - output format
+     - 0 FP32, 1 BF16, 2 FP16
+   * - 0x10
+     - 27:24
+     - log2 C
+     - 4 to 12, so C is 16 to 4096
+   * - 0x10
+     - 28
+     - bounds policy
+     - 0 zero the row and flag it, 1 abort the job
+   * - 0x10
+     - 30:29
+     - op
+     - 0 forward, 1 backward (training variant)
+   * - 0x10
+     - 31
+     - interrupt
+     - 1 sets the done interrupt status bit on completion
+   * - 0x14
+     - 31:0
+     - bag count B
+     - 0 to 2^32 - 1
+   * - 0x18
+     - 63:0
+     - padding index
+     - compared with the zero-extended index
+   * - 0x20
+     - 63:0
+     - offsets address
+     - aligned to the offset size
+   * - 0x28
+     - 63:0
+     - indices address
+     - aligned to the index size
+   * - 0x30
+     - 63:0
+     - weights address
+     - aligned to 4 when weights are enabled
+   * - 0x38
+     - 63:0
+     - output base
+     - training, address of bag 0's pooled row
+   * - 0x40
+     - 31:0
+     - output stride
+     - training, bytes between pooled rows
+   * - 0x44
+     - 0
+     - optimizer
+     - training, 0 SGD, 1 row-wise Adagrad
+   * - 0x44
+     - 1
+     - table format
+     - training backward, 0 FP32, 1 BF16
+   * - 0x48
+     - 63:0
+     - gradient base
+     - training backward, address of bag 0's gradient row
+   * - 0x50
+     - 31:0
+     - gradient stride
+     - training backward, bytes between gradient rows
+   * - 0x54
+     - 31:0
+     - lr
+     - training backward, FP32 learning rate
+   * - 0x58
+     - 31:0
+     - eps
+     - training backward, FP32 Adagrad epsilon
+   * - 0x60
+     - 63:0
+     - Adagrad state base
+     - training backward, one FP32 word per table row
+
+The inference variant ignores the fields marked training. A job whose
+descriptor breaks one of these rules completes with status 0x01 (descriptor
+error) and emits nothing, and the ring goes on:
+
+* D is 0 or above 1024,
+* log2 C is outside 4 to 12,
+* the row format is above 4, the output format is 3, or op is 2 or 3,
+* pooling is weighted sum and weights are not enabled,
+* op is backward in the inference variant, or op is backward with max pooling,
+* the offsets or indices address is not aligned to its element size, or
+  weights are enabled and the weights address is not a multiple of 4.
+
+A feature that a build does not have yet is not a descriptor error.
+
+Job data in memory
+==================
+
+Offsets, indices and weights
+----------------------------
+
+The offsets array holds B + 1 unsigned entries. Bag b holds the index positions
+offsets[b] to offsets[b + 1] - 1, so its length is offsets[b + 1] - offsets[b]
+and offsets[0] need not be 0. Offset values must be below 2^48. The index at
+position q is the unsigned entry at indices address + q x (4 or 8), and with
+weights enabled its weight is the FP32 value at weights address + 4 x q. A
+32-bit index is zero-extended to 64 bits. A job with B = 0 emits nothing and
+completes with status 0x00. It may still read offsets[0], so a read error on that
+entry ends it with status 0x05 at bag 0.
+
+An index is padding when padding is enabled and it equals the padding index.
+Otherwise it is out of range when it is not below the row count. Padding is
+checked first, so a padding index is never out of range. Weights are read
+whenever they are enabled, so their read errors count in every pooling mode,
+but only weighted sum (and the weighted backward gradient) uses them.
+
+Rows
+----
+
+The row of index i starts at address a = table base + i x row stride, computed
+modulo 2^64. Rows may overlap and may sit at any byte alignment.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Format
+     - Row size S
+     - Element e
+   * - FP32
+     - 4D
+     - binary32 at a + 4e
+   * - FP16
+     - 2D
+     - binary16 at a + 2e
+   * - BF16
+     - 2D
+     - bfloat16 at a + 2e
+   * - INT8
+     - D + 4
+     - unsigned byte q at a + e, FP16 scale at a + D, FP16 bias at a + D + 2
+   * - INT4
+     - ceil(D / 2) + 4
+     - unsigned nibble q of the byte at a + floor(e / 2), the low nibble for even e and the high nibble for odd e, FP16 scale at a + ceil(D / 2), FP16 bias 2 bytes later
+
+Completion record
+=================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 25 53
+
+   * - Byte
+     - Bits
+     - Field
+     - Content
+   * - 0x00
+     - 7:0
+     - status
+     - see the status codes below
+   * - 0x00
+     - 8
+     - zeroed
+     - an emitted bag holds an out-of-range row zeroed under the zero policy
+   * - 0x00
+     - 15:9
+     - reserved
+     - 0
+   * - 0x00
+     - 31:16
+     - descriptor index
+     - the ring slot of the job's descriptor
+   * - 0x04
+     - 31:0
+     - bags emitted
+     - bags delivered in full
+   * - 0x08
+     - 31:0
+     - error bag
+     - the bag of the first error, 0 for status 0x00 and 0x01
+   * - 0x0C
+     - 31:0
+     - error position
+     - the index position of the first error within its bag, counted from 0, and 0 for status 0x00 and 0x01
+
+.. list-table:: Status codes
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Code
+     - Meaning
+   * - 0x00
+     - OK
+   * - 0x01
+     - descriptor error
+   * - 0x02
+     - offsets not monotonic
+   * - 0x03
+     - bag over 2^24 indices
+   * - 0x04
+     - out-of-range index under the abort policy
+   * - 0x05
+     - read error (SLVERR or DECERR) on an offset, index, weight or row read, on a gradient or state read (training variant), or on a descriptor read (ring error registers only)
+   * - 0x06
+     - aborted by software
+   * - 0x07
+     - write error (SLVERR or DECERR) on a pooled-row, table or state write (training variant), or on a completion write (ring error registers only)
+
+Forward pass arithmetic
+=======================
+
+All arithmetic is IEEE 754 binary32 with round to nearest even. Subnormal
+inputs and results are kept, never flushed. Every NaN result is the canonical
+quiet NaN 0x7FC00000, and 0x7E00 in FP16 or 0x7FC0 in BF16 output. The three
+operations are these:
+
+* add(x, y) is the binary32 sum. An exact zero sum is +0, except that
+  (-0) + (-0) is -0.
+* max(x, y) is the IEEE 754-2019 maximum. It is NaN when either input is NaN,
+  and +0 is above -0.
+* mul(x, y) is the binary32 product.
+
+Pooling uses add for sum, weighted sum and mean, and max for max.
+
+Row values
+----------
+
+Each element of a row read from the table becomes one binary32 value x.
+
+1. FP16 and BF16 elements are widened exactly. FP32 elements are taken as they
+   are.
+2. INT8 and INT4 elements are dequantized as x = add(mul(s, q), t), with s and t
+   the row's scale and bias widened exactly and q the unsigned code as an exact
+   binary32 value.
+3. Under weighted sum pooling, x = mul(w, x), with w the weight of the index
+   position.
+4. A NaN x is replaced by 0x7FC00000, so even a value that is only loaded or
+   carried comes out canonical.
+
+An out-of-range index under the zero policy gives a row of +0 in every element,
+which is not weighted. It takes part in the pooling like any other row, counts
+towards the mean and sets the bag's zeroed flag. Padding indices give no row at
+all.
+
+Chunks
+------
+
+Bag b with length n is cut into m = ceil(n / C) chunks. Chunk k holds the
+positions offsets[b] + kC to offsets[b] + min((k + 1)C, n) - 1. The partial of a
+chunk is formed from its rows in index order. The first row that is not padding
+is loaded as the partial, and every later row r is combined into it as
+op(partial, r), element by element. A chunk whose rows are all padding gives an
+empty partial. Because the first row is loaded and not added to +0, a bag of one
+row of -0 gives -0.
+
+Merge tree
+----------
+
+The m partials of a bag combine pairwise, level by level, in chunk order. At
+each level the partials are paired as (0, 1), (2, 3) and so on, each pair gives
+op(left, right) with the lower chunks on the left, and an odd partial at the end
+of a level is carried to the next level unchanged. The levels repeat until one
+partial, the root, is left. An empty partial is an identity, so combining it
+with a partial x on either side gives x unchanged (not op(x, +0)), and two empty
+partials give an empty partial.
+
+The block computes the tree with a stack of (level, partial) pairs, and a model
+may do the same, because both give exactly the same result::
+
+   stack = []
+   for p in partials:                    # chunk order
+       stack.append((0, p))
+       while len(stack) > 1 and stack[-1][0] == stack[-2][0]:
+           (lvl, right), (_, left) = stack.pop(), stack.pop()
+           stack.append((lvl + 1, combine(left, right)))
+   while len(stack) > 1:                 # fold from the top down
+       (_, right), (lvl, left) = stack.pop(), stack.pop()
+       stack.append((lvl, combine(left, right)))
+   root = stack[0][1] if stack else EMPTY
+
+A bag of 2^24 indices at C = 16 has 2^20 chunks, so the stack reaches 21
+entries.
+
+Pooled row
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Case
+     - Pooled row y
+   * - empty root
+     - +0 in every element, in every pooling mode. This covers bags of length 0 and bags of padding only.
+   * - sum, weighted sum, max
+     - y = root
+   * - mean
+     - y = mul(root, fl(1 / n)), with n the bag's count of positions that are not padding (zeroed out-of-range rows included) and fl(1 / n) correctly rounded to nearest even
+
+The output format then rounds y. FP32 output is y itself. BF16 and FP16 output
+round y to nearest even, keep subnormal results and the sign of zero, turn NaN
+into the canonical NaN of the format and overflow to infinity (for FP16, any
+magnitude of 65520 or more).
+
+Backward pass
+=============
+
+A backward job runs in the training variant only. It walks every index position
+of every bag in batch order (bag order, then position order) and updates the
+table row of each index that is neither padding nor out of range. Padding
+indices are skipped. Under the zero policy an out-of-range index updates
+nothing, counts towards n and sets the zeroed bit of the record.
+
+Gradient row G_b of bag b is D FP32 values at gradient base + b x gradient
+stride. The gradient g of one index position is G_b for sum, mul(w, G_b) for
+weighted sum and mul(G_b, fl(1 / n)) for mean, each element by element, with n
+as in the forward pass. The table row is FP32 or, with the table format bit
+set, BF16, and the row format field is ignored. A BF16 row is
+widened exactly, updated in FP32 and rounded back to nearest even.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Optimizer
+     - Update of row values v_j, j = 0 to D - 1
+   * - SGD
+     - v_j = sub(v_j, mul(lr, g_j))
+   * - row-wise Adagrad
+     - S = ordered sum of mul(g_j, g_j), m = mul(S, fl(1 / D)), s = add(s, m), k = div(lr, add(sqrt(s), eps)), v_j = sub(v_j, mul(k, g_j))
+
+Here sub is add with the sign of the second operand flipped, and div and sqrt
+are correctly rounded to nearest even. The Adagrad state s of row i is the FP32
+word at state base + 4 x i. The ordered sum S uses the forward rule with
+elements in place of rows: the D squares are cut into chunks of C elements in
+element order, each chunk's first element is loaded and the later ones added,
+and the chunk results combine in the merge tree above.
+
+Updates to one row apply in batch order, and each one reads the row and state
+written by the previous one, so no update is lost. Updates to different rows
+may proceed in any order. A backward job completes when every write response
+has arrived.
+
+Errors
+======
+
+Forward errors
+--------------
+
+An error at bag f stops the job. The block emits bags 0 to f - 1 exactly and
+nothing after them, and the record gives bags emitted = f, error bag = f and the
+error position. Bag f is the lowest bag that holds an error, and within it the
+error with the lowest position decides the status and the position.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 10 14 38
+
+   * - Event
+     - Status
+     - Error bag f
+     - Error position
+   * - offsets[b + 1] < offsets[b]
+     - 0x02
+     - b
+     - 0
+   * - offsets[b + 1] - offsets[b] above 2^24
+     - 0x03
+     - b
+     - 0
+   * - SLVERR or DECERR on an offsets beat, whose first entry of this job is offsets[k]
+     - 0x05
+     - max(k - 1, 0)
+     - 0
+   * - out-of-range index, abort policy
+     - 0x04
+     - bag of the index
+     - its position
+   * - SLVERR or DECERR on an index or weight beat
+     - 0x05
+     - bag of the first position whose index or weight lies in the beat
+     - that position
+   * - SLVERR or DECERR on any beat of a row read
+     - 0x05
+     - bag of the index
+     - its position
+   * - software abort
+     - 0x06
+     - the first bag not yet started, depends on timing
+     - 0
+   * - SLVERR or DECERR on a pooled-row write (training)
+     - 0x07
+     - the lowest bag whose write failed
+     - 0
+
+An offset error at bag f means that bag f itself reads no index. Errors in bags
+after f are never reported. The block may still read offsets, indices, weights
+and rows of bags after f, and it completes every read it has issued before it
+writes the record. A memory error applies to every read of the failing
+beat, so an index whose row is read twice fails both times.
+
+An out-of-range index under the zero policy is not an error. The job completes
+with status 0x00, the bag's beats carry the zeroed flag and the record's zeroed
+bit is set.
+
+After a pooled-row write error the block starts no further write, collects the
+responses of the writes it has issued and completes the job. Rows of bags after
+f may have been written.
+
+Backward errors
+---------------
+
+A backward job stops at an index position p, and the record gives the bag and
+position of p, with bags emitted equal to the number of bags whose every
+update was applied.
+
+* An out-of-range index under the abort policy (0x04) is found in batch order
+  before any update of it starts. Every update before p is applied and none at
+  or after p, so the table and state images are exact.
+* A read error (0x05) on the index, weight, gradient, row or state read of p, or
+  a write error (0x07) on its row or state write, stops the index stream. The
+  block issues nothing new, collects the responses of the reads and writes it
+  has issued and then completes. Updates of other positions that were already
+  issued may have been applied, and the rows and state words that the batch
+  names are not specified. Rows that the batch does not name are unchanged. If
+  several accesses fail, p is the earliest of them in batch order.
+
+Ring errors
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event
+     - Effect
+   * - SLVERR or DECERR on a descriptor read
+     - The ring halts with status 0x05 and the slot as descriptor index in its error registers. No job and no record result, and DESC_HEAD has moved past the slot.
+   * - SLVERR or DECERR on a completion write
+     - The ring halts with status 0x07 and the job's descriptor index in its error registers. The record is lost and CPL_TAIL does not advance.
+
+After a ring error the ring's other jobs in flight complete normally and their
+records are written from CPL_TAIL on.
+
+Software abort
+--------------
+
+Each job of the ring in flight at an abort completes either with its own
+outcome, when every bag had already started, or with status 0x06 at a bag f,
+which can be 0. Bags 0 to f - 1 are then emitted exactly and nothing after.
+An error in a bag below f takes precedence under the rule above.
+
+Concurrent requests
+===================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests that meet
+     - Outcome
+   * - DESC_TAIL write during a descriptor fetch
+     - The fetch in progress completes. The new tail is used for the next fetch, and no write to DESC_TAIL is lost.
+   * - Jobs of several rings
+     - The interleaving of rings is free. The stream carries whole jobs in admission order, every ring's jobs complete in its descriptor order and TUSER names the ring.
+   * - Backward updates to one row
+     - They apply in batch order, each on the result of the one before.
+   * - Forward and backward jobs on one table
+     - A backward job starts after every earlier job has completed, and no later job starts before it completes, so every job sees the table as left by the jobs admitted before it.
+   * - Two forward jobs of the training variant, where one reads what the other writes
+     - The order is free. Wait for the writer's completion record before you submit the reader.
+   * - A full completion queue
+     - The ring admits no job until you advance CPL_HEAD, and the other rings go on.
+   * - An abort during a job
+     - See Software abort above.
+   * - Abort and enable written together
+     - The abort wins, and the ring halts.
+   * - Enable written while aborted jobs are still in flight
+     - Halted clears and fetching resumes. The aborted jobs still complete with their abort outcome, and jobs fetched afterwards run normally.
+   * - Clearing enable during a descriptor fetch
+     - The fetched job runs, and no further fetch starts.
+   * - IRQ_STATUS write in the cycle in which the block sets the same bit
+     - The bit is set.
+   * - CPL_HEAD write in the cycle in which the block writes a record
+     - Both take effect.
+   * - Base or size write while the ring is enabled or busy
+     - Ignored.
+
+Performance
+===========
+
+The default inference build is specified to meet these targets, and the README gives the measured figures. With FP16 rows of dimension
+64, uniform random indices, bags of 1 to 160 indices and a fixed memory latency
+of 400 cycles, at least 90% of the read-port beat slots carry data in steady
+state. A job of 2,048 bags of 1 to 40 indices plus one bag of 65,536 indices at
+C = 256 finishes within 1.2 x (row beats / 4) + 2,000 cycles. An idle engine
+delivers the first output beat of a one-row bag of dimension 64 with FP32
+output at most 40 cycles after it accepts the row's last beat.
+
+The 128-bit index port moves 16 bytes a cycle. With 64-bit indices and FP32
+weights every row needs 12 bytes, so the port limits the row rate to 1.33 a
+cycle, which is 67% of the beat slots of the workload above. The 90% figure
+therefore holds for 32-bit indices without weights.
