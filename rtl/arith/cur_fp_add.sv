@@ -1,0 +1,192 @@
+// FP32 adder
+
+module cur_fp_add (
+    input  logic        clk_i,
+    input  logic        en_i,
+    input  logic [31:0] a_i,
+    input  logic [31:0] b_i,
+    output logic [31:0] y_o
+);
+
+  localparam int unsigned ExpW = 8;
+  localparam int unsigned FracW = 23;
+  localparam int unsigned ManW = FracW + 1;
+  // Mantissa with guard, round and sticky bits
+  localparam int unsigned ExtW = ManW + 3;
+  localparam int unsigned SumW = ExtW + 1;
+  localparam int unsigned LzW = $clog2(SumW);
+  localparam logic [31:0] CanonNaN = 32'h7FC0_0000;
+
+  // Classify and order by magnitude
+  logic            a_nan;
+  logic            b_nan;
+  logic            a_inf;
+  logic            b_inf;
+  logic            swap;
+  logic [    31:0] greater;
+  logic [    30:0] lesser;
+  logic [ExpW-1:0] greater_exp;
+  logic [ExpW-1:0] lesser_exp;
+  logic [ExpW-1:0] exp_diff;
+
+  assign a_nan = (a_i[30:23] == '1) && (a_i[22:0] != '0);
+  assign b_nan = (b_i[30:23] == '1) && (b_i[22:0] != '0);
+  assign a_inf = (a_i[30:23] == '1) && (a_i[22:0] == '0);
+  assign b_inf = (b_i[30:23] == '1) && (b_i[22:0] == '0);
+  assign swap = b_i[30:0] > a_i[30:0];
+  assign greater = swap ? b_i : a_i;
+  assign lesser = swap ? a_i[30:0] : b_i[30:0];
+
+  // Subnormals take the minimum exponent with no hidden bit
+  assign greater_exp = (greater[30:23] == '0) ? ExpW'(1) : greater[30:23];
+  assign lesser_exp = (lesser[30:23] == '0) ? ExpW'(1) : lesser[30:23];
+  assign exp_diff = greater_exp - lesser_exp;
+
+  logic            s1_special;
+  logic [    31:0] s1_special_value;
+  logic            s1_sign;
+  logic            s1_subtract;
+  logic            s1_both_negative;
+  logic [ExpW-1:0] s1_exp;
+  logic [ManW-1:0] s1_greater_man;
+  logic [ManW-1:0] s1_lesser_man;
+  logic [ExpW-1:0] s1_shift;
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      s1_special <= a_nan || b_nan || a_inf || b_inf;
+      s1_special_value <= (a_nan || b_nan || (a_inf && b_inf && (a_i[31] != b_i[31]))) ?
+          CanonNaN : (a_inf ? a_i : b_i);
+      s1_sign <= greater[31];
+      s1_subtract <= a_i[31] != b_i[31];
+      s1_both_negative <= a_i[31] && b_i[31];
+      s1_exp <= greater_exp;
+      s1_greater_man <= {greater[30:23] != '0, greater[22:0]};
+      s1_lesser_man <= {lesser[30:23] != '0, lesser[22:0]};
+      s1_shift <= exp_diff;
+    end
+  end
+
+  // Align the lesser operand
+  logic [     ExtW-1:0] aligned;
+  logic [ExtW+ManW-1:0] shifted;
+  logic                 sticky;
+  logic [          4:0] shift_amount;
+
+  assign shift_amount = (s1_shift > ExpW'(ExtW)) ? 5'(ExtW) : s1_shift[4:0];
+  assign shifted      = {s1_lesser_man, {ExtW{1'b0}}} >> shift_amount;
+  assign sticky       = shifted[ManW-1:0] != '0;
+  assign aligned      = {shifted[ExtW+ManW-1:ManW+1], shifted[ManW] | sticky};
+
+  logic            s2_special;
+  logic [    31:0] s2_special_value;
+  logic            s2_sign;
+  logic            s2_subtract;
+  logic            s2_both_negative;
+  logic [ExpW-1:0] s2_exp;
+  logic [ExtW-1:0] s2_greater;
+  logic [ExtW-1:0] s2_lesser;
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      s2_special       <= s1_special;
+      s2_special_value <= s1_special_value;
+      s2_sign          <= s1_sign;
+      s2_subtract      <= s1_subtract;
+      s2_both_negative <= s1_both_negative;
+      s2_exp           <= s1_exp;
+      s2_greater       <= {s1_greater_man, 3'b000};
+      s2_lesser        <= aligned;
+    end
+  end
+
+  // Add and count leading zeros
+  logic [SumW-1:0] sum;
+  logic [ LzW-1:0] leading;
+
+  assign sum = s2_subtract ? ({1'b0, s2_greater} - {1'b0, s2_lesser}) :
+      ({1'b0, s2_greater} + {1'b0, s2_lesser});
+
+  always_comb begin
+    leading = LzW'(SumW);
+    for (int i = 0; i < SumW; i++) begin
+      if (sum[i]) leading = LzW'(SumW - 1 - i);
+    end
+  end
+
+  logic            s3_special;
+  logic [    31:0] s3_special_value;
+  logic            s3_sign;
+  logic            s3_zero_sign;
+  logic [ExpW-1:0] s3_exp;
+  logic [SumW-1:0] s3_sum;
+  logic [ LzW-1:0] s3_leading;
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      s3_special       <= s2_special;
+      s3_special_value <= s2_special_value;
+      s3_sign          <= s2_sign;
+      s3_zero_sign     <= s2_both_negative;
+      s3_exp           <= s2_exp;
+      s3_sum           <= sum;
+      s3_leading       <= leading;
+    end
+  end
+
+  // Normalize and round to nearest even
+  logic [SumW-1:0] normalized;
+  logic [ExpW+1:0] exp_norm;
+  logic [ LzW-1:0] left_shift;
+  logic            sticky_out;
+  logic [    30:0] packed_mag;
+  logic            round_up;
+  logic [    30:0] rounded;
+  logic            overflow;
+  logic [    31:0] result;
+
+  always_comb begin
+    left_shift = '0;
+    sticky_out = 1'b0;
+    normalized = s3_sum;
+    exp_norm   = {2'b00, s3_exp};
+    if (s3_sum[SumW-1]) begin
+      // Shift a carry out back down, folding the lost bit into sticky
+      normalized = {1'b0, s3_sum[SumW-1:2], s3_sum[1] | s3_sum[0]};
+      exp_norm   = {2'b00, s3_exp} + 1'b1;
+    end else begin
+      // Stop at the minimum exponent so that subnormal results stay exact
+      left_shift = s3_leading - 1'b1;
+      if ({2'b00, s3_exp} <= (ExpW + 2)'(left_shift)) begin
+        left_shift = LzW'(s3_exp - 1'b1);
+      end
+      normalized = s3_sum << left_shift;
+      exp_norm   = {2'b00, s3_exp} - (ExpW + 2)'(left_shift);
+    end
+    sticky_out = normalized[1] | normalized[0];
+  end
+
+  assign overflow   = exp_norm >= (ExpW + 2)'(255);
+  assign packed_mag = {normalized[ExtW-1] ? exp_norm[ExpW-1:0] : ExpW'(0), normalized[ExtW-2:3]};
+  assign round_up   = normalized[2] && (sticky_out || normalized[3]);
+  assign rounded    = packed_mag + 31'(round_up);
+
+  always_comb begin
+    if (s3_special) begin
+      result = s3_special_value;
+    end else if (s3_sum == '0) begin
+      result = {s3_zero_sign, 31'd0};
+    end else if (overflow) begin
+      result = {s3_sign, 8'hFF, 23'd0};
+    end else begin
+      result = {s3_sign, rounded};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      y_o <= result;
+    end
+  end
+
+endmodule

@@ -1,0 +1,401 @@
+// Row unpacker
+
+module cur_unpack #(
+    parameter cur_pkg::cfg_t Cfg = cur_pkg::CfgDefault
+) (
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  cur_pkg::job_t  [         Cfg.jobs-1:0] job_table_i,
+    input  logic                                   beat_valid_i,
+    output logic                                   beat_ready_o,
+    input  cur_pkg::beat_t                         beat_i,
+    input  logic           [cur_pkg::RowDataW-1:0] beat_data_i,
+    output logic                                   line_valid_o,
+    input  logic                                   line_ready_i,
+    output cur_pkg::line_t                         line_o,
+    output logic           [     Cfg.lanes*32-1:0] line_data_o
+);
+
+  import cur_pkg::*;
+
+  localparam int unsigned L = Cfg.lanes;
+  localparam int unsigned LineBits = L * FpW;
+  localparam int unsigned LanesW = $clog2(L);
+  localparam int unsigned JobIdxW = (Cfg.jobs > 1) ? $clog2(Cfg.jobs) : 1;
+  localparam int unsigned BeatBytes = RowBeatBytes;
+  localparam int unsigned WideLineBytes = L * 4;
+  localparam int unsigned NarrowLineBytes = L * 2;
+  // Room for one line of FP32 plus one incoming beat
+  localparam int unsigned Cap = WideLineBytes + BeatBytes;
+  localparam int unsigned CountW = $clog2(Cap + 1);
+  localparam int unsigned RowBytesW = DimW + 3;
+  localparam int unsigned LineCountW = LineW + 1;
+  localparam int unsigned InDepth = 4;
+  localparam int unsigned OutDepth = 2;
+  localparam int unsigned MulStages = 3;
+  localparam logic [FpW-1:0] One = 32'h3F80_0000;
+
+  typedef struct packed {
+    beat_t               beat;
+    logic [RowDataW-1:0] data;
+  } in_entry_t;
+
+  typedef struct packed {
+    line_t               info;
+    logic [LineBits-1:0] data;
+  } out_entry_t;
+
+  typedef struct packed {
+    logic  valid;
+    line_t info;
+  } meta_t;
+
+  // Input FIFO
+  localparam int unsigned InCountW = $clog2(InDepth + 1);
+
+  in_entry_t                in_entry;
+  logic      [InCountW-1:0] in_count;
+  in_entry_t                head_entry;
+  beat_t                    head;
+  logic                     head_valid;
+  logic                     head_ready;
+
+  assign in_entry.beat = beat_i;
+  assign in_entry.data = beat_data_i;
+
+  cur_fifo #(
+      .data_t(in_entry_t),
+      .Depth (InDepth)
+  ) u_in_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (beat_valid_i),
+      .in_ready_o (beat_ready_o),
+      .in_data_i  (in_entry),
+      .out_valid_o(head_valid),
+      .out_ready_i(head_ready),
+      .out_data_o (head_entry),
+      .count_o    (in_count)
+  );
+
+  assign head = head_entry.beat;
+
+  // Job fields of a starting row
+  logic  [     DimW-1:0] head_dim;
+  logic  [          2:0] head_fmt;
+  pool_e                 head_pool;
+  logic                  head_fp;
+  logic  [RowBytesW-1:0] head_row_bytes;
+
+  assign head_dim       = job_table_i[JobIdxW'(head.job)].desc.dim;
+  assign head_fmt       = job_table_i[JobIdxW'(head.job)].desc.row_fmt;
+  assign head_pool      = pool_e'(job_table_i[JobIdxW'(head.job)].desc.pool);
+  assign head_fp        = (head.kind == RdRow) && (head_fmt inside {RowFp32, RowFp16, RowBf16});
+  assign head_row_bytes = RowBytesW'(row_bytes(head_fmt, head_dim));
+
+  // Row state
+  logic                      row_active_q;
+  rd_kind_e                  kind_q;
+  logic     [           2:0] fmt_q;
+  logic                      fp_row_q;
+  logic     [      DimW-1:0] dim_q;
+  logic     [LineCountW-1:0] lines_q;
+  logic     [     LineW-1:0] line_index_q;
+  logic                      lines_done_q;
+  logic                      recv_done_q;
+  logic     [ RowBytesW-1:0] recv_left_q;
+  logic                      chunk_last_q;
+  status_e                   status_q;
+  logic     [     SlotW-1:0] slot_q;
+  logic     [      WinW-1:0] win_q;
+  logic     [      JobW-1:0] job_q;
+  logic     [      BagW-1:0] bag_q;
+  logic     [  InChunkW-1:0] pos_q;
+  logic     [       FpW-1:0] scale_q;
+  logic     [     Cap*8-1:0] buffer_q;
+  logic     [    CountW-1:0] count_q;
+
+  // Emit lines
+  logic                      en;
+  logic                      data_present;
+  logic                      emit;
+  logic                      emit_last;
+  logic                      row_end;
+  logic     [    CountW-1:0] line_bytes;
+  logic     [    CountW-1:0] consumed;
+  logic     [     Cap*8-1:0] base;
+  logic     [    CountW-1:0] base_count;
+
+  assign line_bytes   = (fmt_q == RowFp32) ? CountW'(WideLineBytes) : CountW'(NarrowLineBytes);
+  assign data_present = !fp_row_q || (count_q >= line_bytes) || recv_done_q;
+  assign emit         = en && row_active_q && !lines_done_q && data_present;
+  assign emit_last    = emit && (LineCountW'(line_index_q) == lines_q - 1'b1);
+  assign consumed     = !emit ? '0 : (count_q >= line_bytes) ? line_bytes : count_q;
+  assign base_count   = count_q - consumed;
+  assign row_end      = row_active_q && (lines_done_q || emit_last) && recv_done_q;
+
+  always_comb begin
+    base = buffer_q;
+    if (emit) begin
+      base = (fmt_q == RowFp32) ? (buffer_q >> (WideLineBytes * 8)) :
+          (buffer_q >> (NarrowLineBytes * 8));
+    end
+  end
+
+  // Accept beats
+  logic                 accept_first;
+  logic                 accept_next;
+  logic [RowBytesW-1:0] available;
+  logic [RowBytesW-1:0] wanted;
+  logic [RowBytesW-1:0] take;
+  logic [          5:0] offset;
+
+  assign accept_first = head_valid && head.row_first && (!row_active_q || row_end);
+  assign accept_next  = head_valid && !head.row_first && row_active_q && !recv_done_q &&
+      (!fp_row_q || (32'(base_count) + BeatBytes <= Cap));
+  assign head_ready = accept_first || accept_next;
+  assign offset = accept_first ? head.offset : 6'd0;
+  assign available = RowBytesW'(BeatBytes) - RowBytesW'(offset);
+  assign wanted = accept_first ? (head_fp ? head_row_bytes : '0) : (fp_row_q ? recv_left_q : '0);
+  assign take = (wanted < available) ? wanted : available;
+
+  // Align the beat to the row start, trim it and append it above the held bytes
+  logic [RowDataW-1:0] aligned;
+  logic [RowDataW-1:0] keep_mask;
+  logic [   Cap*8-1:0] placed;
+  logic [   Cap*8-1:0] held_mask;
+  logic [   Cap*8-1:0] buffer_d;
+
+  assign aligned   = head_entry.data >> {offset, 3'b000};
+  assign keep_mask = ~({RowDataW{1'b1}} << {take, 3'b000});
+  assign placed    = (Cap * 8)'(aligned & keep_mask) << {base_count, 3'b000};
+  // Bytes above the count are never trusted, because the buffer has no reset
+  assign held_mask = ~({(Cap * 8) {1'b1}} << {base_count, 3'b000});
+  assign buffer_d  = (accept_first || accept_next) ? ((base & held_mask) | placed) : base;
+
+  always_ff @(posedge clk_i) begin
+    buffer_q <= buffer_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_active_q <= 1'b0;
+      kind_q       <= RdRow;
+      fmt_q        <= '0;
+      fp_row_q     <= 1'b0;
+      dim_q        <= '0;
+      lines_q      <= '0;
+      line_index_q <= '0;
+      lines_done_q <= 1'b0;
+      recv_done_q  <= 1'b0;
+      recv_left_q  <= '0;
+      chunk_last_q <= 1'b0;
+      status_q     <= StatusOk;
+      slot_q       <= '0;
+      win_q        <= '0;
+      job_q        <= '0;
+      bag_q        <= '0;
+      pos_q        <= '0;
+      scale_q      <= One;
+      count_q      <= '0;
+    end else begin
+      count_q <= base_count;
+      if (emit) begin
+        line_index_q <= line_index_q + 1'b1;
+        if (emit_last) lines_done_q <= 1'b1;
+      end
+      if (row_end) begin
+        row_active_q <= 1'b0;
+      end
+      if (accept_first) begin
+        row_active_q <= 1'b1;
+        kind_q <= head.kind;
+        fmt_q <= head_fmt;
+        fp_row_q <= head_fp;
+        dim_q <= head_dim;
+        lines_q      <= (head.kind == RdRow || head.kind == RdZero) ?
+            LineCountW'((head_dim + DimW'(L - 1)) >> LanesW) : LineCountW'(1);
+        line_index_q <= '0;
+        lines_done_q <= 1'b0;
+        recv_done_q <= head.row_last;
+        recv_left_q <= wanted - take;
+        chunk_last_q <= head.chunk_last;
+        status_q <= head.status;
+        slot_q <= head.slot;
+        win_q <= head.win;
+        job_q <= head.job;
+        bag_q <= head.bag;
+        pos_q <= head.pos;
+        scale_q <= (head_pool == PoolWeighted && head.kind == RdRow) ? head.weight : One;
+        count_q <= base_count + CountW'(take);
+      end else if (accept_next) begin
+        recv_done_q  <= head.row_last;
+        recv_left_q  <= recv_left_q - take;
+        chunk_last_q <= chunk_last_q || head.chunk_last;
+        if (status_q == StatusOk) status_q <= head.status;
+        count_q <= base_count + CountW'(take);
+      end
+    end
+  end
+
+  // Widen the elements of the line and mask lanes past the row
+  function automatic logic [FpW-1:0] widen_half(logic [15:0] half);
+    logic [4:0] lead;
+    logic [9:0] fraction;
+    if (half[14:10] == 5'd0) begin
+      if (half[9:0] == '0) return {half[15], 31'd0};
+      // Normalize a subnormal half
+      lead = '0;
+      for (int i = 0; i < 10; i++) begin
+        if (half[i]) lead = 5'(i);
+      end
+      fraction = half[9:0] << (5'd10 - lead);
+      return {half[15], 8'(lead) + 8'd103, fraction, 13'd0};
+    end
+    if (half[14:10] == 5'h1F) return {half[15], 8'hFF, half[9:0], 13'd0};
+    return {half[15], 8'(half[14:10]) + 8'd112, half[9:0], 13'd0};
+  endfunction
+
+  logic  [LineBits-1:0] widened;
+  logic  [LineBits-1:0] factor;
+  line_t                emit_info;
+
+  always_comb begin
+    for (int lane = 0; lane < L; lane++) begin
+      logic [15:0] half;
+      logic [FpW-1:0] value;
+      logic in_row;
+      half = buffer_q[lane*16+:16];
+      unique case (fmt_q)
+        RowFp32: value = buffer_q[lane*32+:32];
+        RowFp16: value = widen_half(half);
+        default: value = {half, 16'd0};
+      endcase
+      in_row = fp_row_q && (((DimW'(line_index_q) << LanesW) + DimW'(lane)) < dim_q);
+      widened[lane*32+:32] = in_row ? value : '0;
+      factor[lane*32+:32] = in_row ? scale_q : One;
+    end
+  end
+
+  always_comb begin
+    emit_info            = '0;
+    emit_info.kind       = kind_q;
+    emit_info.line       = line_index_q;
+    emit_info.row_last   = LineCountW'(line_index_q) == lines_q - 1'b1;
+    emit_info.chunk_last = chunk_last_q;
+    emit_info.status     = status_q;
+    emit_info.slot       = slot_q;
+    emit_info.win        = win_q;
+    emit_info.job        = job_q;
+    emit_info.bag        = bag_q;
+    emit_info.pos        = pos_q;
+  end
+
+  // Multiply by the weight
+  // Every lane passes through the multiplier (by 1.0 when unweighted), which makes every NaN
+  // canonical.
+  meta_t [ MulStages:0] meta_q;
+  logic  [LineBits-1:0] operand_q;
+  logic  [LineBits-1:0] factor_q;
+  logic  [LineBits-1:0] product;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meta_q <= '0;
+    end else if (en) begin
+      meta_q <= {meta_q[MulStages-1:0], {emit, emit_info}};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en) begin
+      operand_q <= widened;
+      factor_q  <= factor;
+    end
+  end
+
+  for (genvar lane = 0; lane < L; lane++) begin : g_mul
+    cur_fp_mul u_mul (
+        .clk_i(clk_i),
+        .en_i (en),
+        .a_i  (operand_q[lane*32+:32]),
+        .b_i  (factor_q[lane*32+:32]),
+        .y_o  (product[lane*32+:32])
+    );
+  end
+
+  // Output buffer
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+
+  out_entry_t                 push_entry;
+  out_entry_t                 pop_entry;
+  logic                       push;
+  logic                       push_ready;
+  logic       [OutCountW-1:0] out_count;
+
+  assign push            = en && meta_q[MulStages].valid;
+  assign push_entry.info = meta_q[MulStages].info;
+  assign push_entry.data = product;
+  assign en              = out_count != OutCountW'(OutDepth);
+
+  cur_fifo #(
+      .data_t(out_entry_t),
+      .Depth (OutDepth)
+  ) u_out_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (push),
+      .in_ready_o (push_ready),
+      .in_data_i  (push_entry),
+      .out_valid_o(line_valid_o),
+      .out_ready_i(line_ready_i),
+      .out_data_o (pop_entry),
+      .count_o    (out_count)
+  );
+
+  assign line_o      = pop_entry.info;
+  assign line_data_o = pop_entry.data;
+
+`ifndef SYNTHESIS
+  a_beat_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_valid_i && !beat_ready_o |=> beat_valid_i && $stable(
+      beat_i
+  ) && $stable(
+      beat_data_i
+  ));
+
+  a_line_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      line_valid_o && !line_ready_i |=> line_valid_o && $stable(
+      line_o
+  ) && $stable(
+      line_data_o
+  ));
+
+  for (genvar lane = 0; lane < L; lane++) begin : g_canonical
+    a_line_nan_canonical :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        line_valid_o && (line_data_o[lane*32+23+:8] == 8'hFF) && (line_data_o[lane*32+:23] != '0)
+        |-> line_data_o[lane*32+:32] == 32'h7FC0_0000);
+  end
+
+  a_continuation_in_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_valid && !head.row_first |-> row_active_q);
+
+  a_in_fifo_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_count <= InCountW'(InDepth));
+
+  a_push_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> push_ready);
+
+  a_buffer_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountW'(Cap));
+
+  a_row_bytes_arrive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_active_q && recv_done_q |-> recv_left_q == '0);
+`endif
+
+endmodule
