@@ -1,0 +1,485 @@
+// Row read generation
+
+module cur_gather #(
+    parameter cur_pkg::cfg_t Cfg  = cur_pkg::CfgDefault,
+    parameter int unsigned   Port = 0
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  cur_pkg::job_t  [Cfg.jobs-1:0] job_table_i,
+    input  logic                          quad_valid_i,
+    output logic                          quad_ready_o,
+    input  cur_pkg::quad_t                quad_i,
+    output logic                          rd_valid_o,
+    input  logic                          rd_ready_i,
+    output cur_pkg::rd_t                  rd_o,
+    output logic                          stop_valid_o,
+    output cur_pkg::stop_t                stop_o
+);
+
+  import cur_pkg::*;
+
+  localparam int unsigned Stages = 6;
+  localparam int unsigned FifoDepth = 8;
+  localparam int unsigned CreditW = $clog2(FifoDepth + Stages + 1);
+  localparam int unsigned PageBits = 12;
+  localparam int unsigned BeatBits = 6;
+  localparam int unsigned RowBytesW = DimW + 3;
+
+  // Fields that ride along unchanged
+  typedef struct packed {
+    logic [RedW-1:0]     reducer;
+    logic [SlotW-1:0]    slot;
+    logic [WinW-1:0]     win;
+    logic [JobW-1:0]     job;
+    logic [BagW-1:0]     bag;
+    logic [InChunkW-1:0] pos;
+    logic [FpW-1:0]      weight;
+    logic                chunk_last;
+  } tag_t;
+
+  // Entry waiting for the read split
+  typedef struct packed {
+    rd_kind_e                  kind;
+    status_e                   status;
+    logic [AddrW-1:0]          addr;
+    logic [AddrW-PageBits-1:0] next_page;
+    logic [PageBits:0]         end_byte;
+    tag_t                      tag;
+  } pend_t;
+
+  // Serialize the quad, one entry a cycle
+  // An entry enters the pipeline only with room reserved in the split queue, so no stage ever stalls.
+  quad_t                           quad_q;
+  logic                            quad_valid_q;
+  logic  [                    1:0] entry_q;
+  logic                            entry_last;
+  logic                            take;
+  logic                            credit_ok;
+  logic  [            CreditW-1:0] inflight_q;
+  logic  [$clog2(FifoDepth+1)-1:0] fifo_count;
+
+  assign entry_last   = ({1'b0, entry_q} == quad_q.count - 3'd1);
+  assign credit_ok    = (inflight_q + CreditW'(fifo_count)) < CreditW'(FifoDepth);
+  assign take         = quad_valid_q && credit_ok;
+  assign quad_ready_o = !quad_valid_q || (take && entry_last);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quad_valid_q <= 1'b0;
+      entry_q      <= '0;
+    end else begin
+      if (quad_valid_i && quad_ready_o) begin
+        quad_valid_q <= 1'b1;
+        entry_q      <= '0;
+      end else if (take) begin
+        quad_valid_q <= !entry_last;
+        entry_q      <= entry_q + 2'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (quad_valid_i && quad_ready_o) begin
+      quad_q <= quad_i;
+    end
+  end
+
+  // Take one entry and its job fields
+  logic              s1_valid_q;
+  tag_t              s1_tag_q;
+  logic              s1_err_q;
+  logic [IndexW-1:0] s1_index_q;
+  logic [      31:0] s1_row_count_q;
+  logic [      31:0] s1_stride_q;
+  logic              s1_pad_en_q;
+  logic              s1_index64_q;
+  logic [IndexW-1:0] s1_pad_index_q;
+  logic              s1_abort_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      s1_tag_q.reducer    <= quad_q.reducer;
+      s1_tag_q.slot       <= quad_q.slot;
+      s1_tag_q.win        <= quad_q.win;
+      s1_tag_q.job        <= quad_q.job;
+      s1_tag_q.bag        <= quad_q.bag;
+      s1_tag_q.pos        <= quad_q.pos + InChunkW'(entry_q);
+      s1_tag_q.weight     <= quad_q.weight[entry_q];
+      s1_tag_q.chunk_last <= quad_q.last && entry_last;
+      s1_err_q            <= quad_q.err;
+      s1_index_q          <= quad_q.index[entry_q];
+      s1_row_count_q      <= job_table_i[quad_q.job].desc.row_count;
+      s1_stride_q         <= job_table_i[quad_q.job].desc.row_stride;
+      s1_pad_en_q         <= job_table_i[quad_q.job].desc.pad_en;
+      s1_index64_q        <= job_table_i[quad_q.job].desc.index64;
+      s1_pad_index_q      <= job_table_i[quad_q.job].desc.pad_index;
+      s1_abort_q          <= job_table_i[quad_q.job].desc.bounds_abort;
+    end
+  end
+
+  // Check bounds and padding, form 16x8 partial products
+  logic                  s2_valid_q;
+  tag_t                  s2_tag_q;
+  logic                  s2_err_q;
+  logic                  s2_pad_q;
+  logic                  s2_in_range_q;
+  logic                  s2_abort_q;
+  logic [1:0][3:0][23:0] s2_part_q;
+  logic                  s1_pad;
+
+  assign s1_pad = s1_pad_en_q && (s1_index_q[31:0] == s1_pad_index_q[31:0]) &&
+      (!s1_index64_q || (s1_index_q[63:32] == s1_pad_index_q[63:32]));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      s2_tag_q      <= s1_tag_q;
+      s2_err_q      <= s1_err_q;
+      s2_pad_q      <= s1_pad;
+      s2_in_range_q <= (s1_index_q[63:32] == '0) && (s1_index_q[31:0] < s1_row_count_q);
+      s2_abort_q    <= s1_abort_q;
+      for (int h = 0; h < 2; h++) begin
+        for (int q = 0; q < 4; q++) begin
+          s2_part_q[h][q] <= 24'(s1_index_q[16*h+:16]) * 24'(s1_stride_q[8*q+:8]);
+        end
+      end
+    end
+  end
+
+  // Classify the entry, add up 16x16 products
+  logic                      s3_valid_q;
+  tag_t                      s3_tag_q;
+  rd_kind_e                  s3_kind_q;
+  status_e                   s3_status_q;
+  logic                      s3_drop_q;
+  logic     [1:0][1:0][31:0] s3_prod_q;
+  rd_kind_e                  s2_kind;
+  status_e                   s2_status;
+  logic                      s2_drop;
+
+  always_comb begin
+    s2_kind   = RdRow;
+    s2_status = StatusOk;
+    s2_drop   = 1'b0;
+    if (s2_err_q) begin
+      s2_kind   = RdErr;
+      s2_status = StatusReadError;
+    end else if (s2_pad_q) begin
+      s2_kind = RdEnd;
+      s2_drop = !s2_tag_q.chunk_last;
+    end else if (!s2_in_range_q) begin
+      s2_kind   = s2_abort_q ? RdErr : RdZero;
+      s2_status = s2_abort_q ? StatusOutOfRange : StatusOk;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_q) begin
+      s3_tag_q    <= s2_tag_q;
+      s3_kind_q   <= s2_kind;
+      s3_status_q <= s2_status;
+      s3_drop_q   <= s2_drop;
+      for (int h = 0; h < 2; h++) begin
+        for (int k = 0; k < 2; k++) begin
+          s3_prod_q[h][k] <= 32'(s2_part_q[h][2*k]) + {s2_part_q[h][2*k+1], 8'd0};
+        end
+      end
+    end
+  end
+
+  // Add the cross products
+  logic            s4_valid_q;
+  tag_t            s4_tag_q;
+  rd_kind_e        s4_kind_q;
+  status_e         s4_status_q;
+  logic            s4_drop_q;
+  logic     [32:0] s4_mid_q;
+  logic     [63:0] s4_outer_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_valid_q <= 1'b0;
+    end else begin
+      s4_valid_q <= s3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s3_valid_q) begin
+      s4_tag_q    <= s3_tag_q;
+      s4_kind_q   <= s3_kind_q;
+      s4_status_q <= s3_status_q;
+      s4_drop_q   <= s3_drop_q;
+      s4_mid_q    <= 33'(s3_prod_q[0][1]) + 33'(s3_prod_q[1][0]);
+      s4_outer_q  <= {s3_prod_q[1][1], s3_prod_q[0][0]};
+    end
+  end
+
+  // Form the full product, look up base and row size
+  logic                     s5_valid_q;
+  tag_t                     s5_tag_q;
+  rd_kind_e                 s5_kind_q;
+  status_e                  s5_status_q;
+  logic                     s5_drop_q;
+  logic     [         63:0] s5_product_q;
+  logic     [    AddrW-1:0] s5_base_q;
+  logic     [   PageBits:0] s5_last_byte_q;
+  logic     [RowBytesW-1:0] s4_row_bytes;
+
+  assign s4_row_bytes = row_bytes(
+      job_table_i[s4_tag_q.job].desc.row_fmt, job_table_i[s4_tag_q.job].desc.dim
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s5_valid_q <= 1'b0;
+    end else begin
+      s5_valid_q <= s4_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s4_valid_q) begin
+      s5_tag_q       <= s4_tag_q;
+      s5_kind_q      <= s4_kind_q;
+      s5_status_q    <= s4_status_q;
+      s5_drop_q      <= s4_drop_q;
+      s5_product_q   <= s4_outer_q + {15'd0, s4_mid_q, 16'd0};
+      s5_base_q      <= job_table_i[s4_tag_q.job].desc.table_base;
+      s5_last_byte_q <= (PageBits + 1)'(s4_row_bytes - RowBytesW'(1));
+    end
+  end
+
+  // Add the table base
+  logic                  s6_valid_q;
+  tag_t                  s6_tag_q;
+  rd_kind_e              s6_kind_q;
+  status_e               s6_status_q;
+  logic                  s6_drop_q;
+  logic     [ AddrW-1:0] s6_addr_q;
+  logic     [PageBits:0] s6_last_byte_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s6_valid_q <= 1'b0;
+    end else begin
+      s6_valid_q <= s5_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s5_valid_q) begin
+      s6_tag_q       <= s5_tag_q;
+      s6_kind_q      <= s5_kind_q;
+      s6_status_q    <= s5_status_q;
+      s6_drop_q      <= s5_drop_q;
+      s6_addr_q      <= s5_base_q + s5_product_q;
+      s6_last_byte_q <= s5_last_byte_q;
+    end
+  end
+
+  // Count entries between the quad and the split queue
+  logic s6_push;
+
+  assign s6_push = s6_valid_q && !s6_drop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_q <= '0;
+    end else begin
+      inflight_q <= inflight_q + CreditW'(take) - CreditW'(s6_valid_q);
+    end
+  end
+
+  // Queue entries with their page end
+  pend_t s6_pend;
+  pend_t head;
+  logic  head_valid;
+  logic  head_pop;
+  logic  fifo_in_ready;
+
+  always_comb begin
+    s6_pend.kind      = s6_kind_q;
+    s6_pend.status    = s6_status_q;
+    s6_pend.addr      = s6_addr_q;
+    s6_pend.next_page = s6_addr_q[AddrW-1:PageBits] + 1'b1;
+    s6_pend.end_byte  = {1'b0, s6_addr_q[PageBits-1:0]} + s6_last_byte_q;
+    s6_pend.tag       = s6_tag_q;
+  end
+
+  cur_fifo #(
+      .data_t(pend_t),
+      .Depth (FifoDepth)
+  ) u_split_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (s6_push),
+      .in_ready_o (fifo_in_ready),
+      .in_data_i  (s6_pend),
+      .out_valid_o(head_valid),
+      .out_ready_i(head_pop),
+      .out_data_o (head),
+      .count_o    (fifo_count)
+  );
+
+  // Report bounds and index read errors
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_valid_o <= 1'b0;
+    end else begin
+      stop_valid_o <= s6_valid_q && (s6_kind_q == RdErr);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s6_valid_q && (s6_kind_q == RdErr)) begin
+      stop_o.job    <= s6_tag_q.job;
+      stop_o.bag    <= s6_tag_q.bag;
+      stop_o.status <= s6_status_q;
+    end
+  end
+
+  // Split rows at the 4 KB page end
+  logic                piece_q;
+  logic                page_cross;
+  logic [BeatBits-1:0] first_beat;
+  logic [BeatBits-1:0] end_beat;
+  logic [BeatBits-1:0] page_rest;
+  logic [BeatBits-1:0] row_span;
+  logic                load;
+  rd_t                 rd_next;
+  logic                rd_valid_q;
+
+  assign page_cross = head.end_byte[PageBits];
+  assign first_beat = head.addr[PageBits-1:BeatBits];
+  assign end_beat   = head.end_byte[PageBits-1:BeatBits];
+  assign page_rest  = ~first_beat;
+  assign row_span   = end_beat - first_beat;
+  assign load       = head_valid && (!rd_valid_q || rd_ready_i);
+  assign head_pop   = load && ((head.kind != RdRow) || !page_cross || piece_q);
+
+  always_comb begin
+    rd_next.kind       = head.kind;
+    rd_next.addr       = '0;
+    rd_next.len        = '0;
+    rd_next.row_first  = 1'b1;
+    rd_next.row_last   = 1'b1;
+    rd_next.chunk_last = head.tag.chunk_last;
+    rd_next.offset     = '0;
+    rd_next.reducer    = head.tag.reducer;
+    rd_next.slot       = head.tag.slot;
+    rd_next.win        = head.tag.win;
+    rd_next.job        = head.tag.job;
+    rd_next.bag        = head.tag.bag;
+    rd_next.pos        = head.tag.pos;
+    rd_next.status     = head.status;
+    rd_next.weight     = head.tag.weight;
+    if (head.kind == RdRow) begin
+      if (!piece_q) begin
+        rd_next.addr   = {head.addr[AddrW-1:BeatBits], {BeatBits{1'b0}}};
+        rd_next.offset = head.addr[BeatBits-1:0];
+        if (page_cross) begin
+          rd_next.len        = {2'b00, page_rest};
+          rd_next.row_last   = 1'b0;
+          rd_next.chunk_last = 1'b0;
+        end else begin
+          rd_next.len = {2'b00, row_span};
+        end
+      end else begin
+        rd_next.addr      = {head.next_page, {PageBits{1'b0}}};
+        rd_next.len       = {2'b00, end_beat};
+        rd_next.row_first = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+      piece_q    <= 1'b0;
+    end else begin
+      if (load) begin
+        rd_valid_q <= 1'b1;
+        piece_q    <= !head_pop;
+      end else if (rd_ready_i) begin
+        rd_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      rd_o <= rd_next;
+    end
+  end
+
+  assign rd_valid_o = rd_valid_q;
+
+`ifndef SYNTHESIS
+  a_quad_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      quad_valid_i && !quad_ready_o |=> quad_valid_i && $stable(
+      quad_i
+  ));
+
+  a_quad_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      quad_valid_i |-> (32'(quad_i.reducer) < Cfg.reducers) &&
+      ((Cfg.reducers >= Cfg.ports) ? (32'(quad_i.reducer) % Cfg.ports == Port)
+                                   : (Port % Cfg.reducers == 32'(quad_i.reducer))));
+
+  a_quad_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      quad_valid_i |-> quad_i.count inside {[3'd1 : 3'd4]});
+
+  a_rd_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_valid_o && !rd_ready_i |=> rd_valid_o && $stable(
+      rd_o
+  ));
+
+  a_split_fifo_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s6_push |-> fifo_in_ready);
+
+  a_inflight_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inflight_q <= CreditW'(Stages));
+
+  a_read_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_valid_o && (rd_o.kind == RdRow) |-> (rd_o.addr[BeatBits-1:0] == '0) && (rd_o.len < 8'd64));
+
+  a_read_in_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_valid_o && (rd_o.kind == RdRow)
+      |-> ({1'b0, rd_o.addr[PageBits-1:BeatBits]} + rd_o.len[BeatBits:0]) < 7'd64);
+
+  a_no_read_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_valid_o && (rd_o.kind != RdRow) |-> rd_o.row_first && rd_o.row_last);
+`endif
+
+endmodule
