@@ -1,0 +1,583 @@
+// Offset stream to bag lengths
+
+module cur_idx_offs #(
+    parameter cur_pkg::cfg_t Cfg = cur_pkg::CfgDefault
+) (
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  cur_pkg::job_t    [     Cfg.jobs-1:0] job_table_i,
+    input  logic                                 job_start_valid_i,
+    output logic                                 job_start_ready_o,
+    input  logic             [cur_pkg::JobW-1:0] job_start_i,
+    input  logic             [     Cfg.jobs-1:0] abort_i,
+    output logic                                 ar_valid_o,
+    input  logic                                 ar_ready_i,
+    output cur_pkg::idx_ax_t                     ar_o,
+    input  logic                                 r_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  cur_pkg::idx_r_t                      r_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                                 bag_valid_o,
+    input  logic                                 bag_ready_i,
+    output cur_pkg::bag_t                        bag_o
+);
+
+  import cur_pkg::*;
+
+  // The descriptor and read beat structs carry fields that other units use
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  localparam int unsigned DataBeats = 32;
+  localparam int unsigned Bursts = 16;
+  localparam int unsigned MaxBurst = 16;
+  localparam int unsigned SeqW = 4;
+  localparam int unsigned Seqs = 1 << SeqW;
+  localparam int unsigned ElemW = BagW + 1;
+  localparam int unsigned BytesW = ElemW + 3;
+  localparam int unsigned CreditW = $clog2(DataBeats + 1);
+  localparam int unsigned BagFifoDepth = 4;
+  localparam logic [2:0] Size16 = 3'd4;
+
+  typedef struct packed {
+    logic [SeqW-1:0] seq;
+    logic [JobW-1:0] job;
+  } job_entry_t;
+
+  typedef struct packed {
+    logic [SeqW-1:0] seq;
+    logic [1:0]      lane;   // lane of the first element in its beat
+    logic [6:0]      count;  // elements in the burst
+    logic            wide;   // 64-bit offsets
+    logic            last;   // last burst of the job
+  } burst_t;
+
+  typedef enum logic [1:0] {
+    TokElem  = 2'd0,
+    TokEnd   = 2'd1,
+    TokError = 2'd2,
+    TokAbort = 2'd3
+  } token_e;
+
+  typedef struct packed {
+    token_e           kind;
+    logic [SeqW-1:0]  seq;
+    logic [JobW-1:0]  job;
+    logic [ElemW-1:0] elem;
+    logic [63:0]      value;
+  } token_t;
+
+  // Number jobs and mark stopped ones
+  logic       [SeqW-1:0] seq_q;
+  logic       [Seqs-1:0] killed_q;
+  logic       [Seqs-1:0] kill_set;
+  job_entry_t            new_job;
+  logic                  issue_job_ready;
+  logic                  consume_job_ready;
+
+  assign new_job.seq       = seq_q;
+  assign new_job.job       = job_start_i;
+  assign job_start_ready_o = issue_job_ready && consume_job_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_q    <= '0;
+      killed_q <= '0;
+    end else begin
+      killed_q <= killed_q | kill_set;
+      if (job_start_valid_i && job_start_ready_o) begin
+        seq_q           <= seq_q + 1'b1;
+        killed_q[seq_q] <= 1'b0;
+      end
+    end
+  end
+
+  // Queue jobs for the issuer and the consumer
+  logic       issue_job_valid;
+  logic       issue_job_pop;
+  job_entry_t issue_job;
+  logic       consume_job_valid;
+  logic       consume_job_pop;
+  job_entry_t consume_job;
+
+  cur_fifo #(
+      .data_t(job_entry_t),
+      .Depth (MaxJobs)
+  ) u_issue_jobs (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (job_start_valid_i && consume_job_ready),
+      .in_ready_o (issue_job_ready),
+      .in_data_i  (new_job),
+      .out_valid_o(issue_job_valid),
+      .out_ready_i(issue_job_pop),
+      .out_data_o (issue_job),
+      .count_o    ()
+  );
+
+  cur_fifo #(
+      .data_t(job_entry_t),
+      .Depth (MaxJobs)
+  ) u_consume_jobs (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (job_start_valid_i && issue_job_ready),
+      .in_ready_o (consume_job_ready),
+      .in_data_i  (new_job),
+      .out_valid_o(consume_job_valid),
+      .out_ready_i(consume_job_pop),
+      .out_data_o (consume_job),
+      .count_o    ()
+  );
+
+  // Issue offset bursts
+  logic                  issue_active_q;
+  logic    [   SeqW-1:0] issue_seq_q;
+  logic    [  AddrW-1:0] issue_addr_q;
+  logic    [ BytesW-1:0] issue_left_q;
+  logic    [  ElemW-1:0] issue_elem_q;
+  logic                  issue_wide_q;
+  logic    [CreditW-1:0] credit_q;
+  logic                  ar_valid_q;
+  idx_ax_t               ar_q;
+  logic                  burst_ready;
+  logic                  burst_push;
+  burst_t                burst_in;
+  logic                  beat_pop;
+  desc_t                 issue_desc;
+
+  assign issue_desc = job_table_i[issue_job.job].desc;
+
+  // Start the next job; a job of no bags reads nothing
+  assign issue_job_pop = issue_job_valid && !issue_active_q;
+
+  // Size the next burst: at most 16 beats, never across 4 KB
+  logic [       3:0] head_offset;
+  logic [       8:0] beats_to_page;
+  logic [  BytesW:0] bytes_needed;
+  logic [       4:0] beats_needed;
+  logic [       4:0] beats;
+  logic [       8:0] span;
+  logic [BytesW-1:0] covered;
+  logic [       6:0] count;
+  logic              last_burst;
+  logic              issue;
+
+  always_comb begin
+    head_offset   = issue_addr_q[3:0];
+    beats_to_page = 9'd256 - {1'b0, issue_addr_q[11:4]};
+    bytes_needed  = (BytesW + 1)'(head_offset) + (BytesW + 1)'(issue_left_q);
+    if (bytes_needed > (BytesW + 1)'(MaxBurst * 16)) begin
+      beats_needed = 5'(MaxBurst);
+    end else begin
+      beats_needed = 5'((bytes_needed + 15) >> 4);
+    end
+    beats = beats_needed;
+    if (9'(beats) > beats_to_page) beats = 5'(beats_to_page);
+    span = {beats, 4'b0000} - 9'(head_offset);
+    if (BytesW'(span) > issue_left_q) begin
+      covered = issue_left_q;
+    end else begin
+      covered = BytesW'(span);
+    end
+    count      = issue_wide_q ? 7'(covered >> 3) : 7'(covered >> 2);
+    last_burst = (covered == issue_left_q);
+  end
+
+  assign issue = issue_active_q && !killed_q[issue_seq_q] && burst_ready
+      && (credit_q >= CreditW'(MaxBurst)) && (!ar_valid_q || ar_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_active_q <= 1'b0;
+      ar_valid_q     <= 1'b0;
+      credit_q       <= CreditW'(DataBeats);
+    end else begin
+      if (issue_job_pop) begin
+        issue_active_q <= (issue_desc.bag_count != '0);
+      end else if (issue_active_q && (killed_q[issue_seq_q] || (issue && last_burst))) begin
+        issue_active_q <= 1'b0;
+      end
+      if (issue) begin
+        ar_valid_q <= 1'b1;
+      end else if (ar_ready_i) begin
+        ar_valid_q <= 1'b0;
+      end
+      credit_q <= credit_q - (issue ? CreditW'(beats) : '0) + CreditW'(beat_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_job_pop) begin
+      issue_seq_q  <= issue_job.seq;
+      issue_addr_q <= issue_desc.offsets_addr;
+      issue_wide_q <= issue_desc.offset64;
+      issue_elem_q <= '0;
+      if (issue_desc.offset64) begin
+        issue_left_q <= {ElemW'(issue_desc.bag_count) + 1'b1, 3'b000};
+      end else begin
+        issue_left_q <= {1'b0, ElemW'(issue_desc.bag_count) + 1'b1, 2'b00};
+      end
+    end else if (issue) begin
+      issue_addr_q <= {issue_addr_q[AddrW-1:4] + (AddrW - 4)'(beats), 4'b0000};
+      issue_left_q <= issue_left_q - covered;
+      issue_elem_q <= issue_elem_q + ElemW'(count);
+    end
+    if (issue) begin
+      ar_q.id    <= IdxIdOffsets;
+      ar_q.addr  <= {issue_addr_q[AddrW-1:4], 4'b0000};
+      ar_q.len   <= 8'(beats - 1'b1);
+      ar_q.size  <= Size16;
+      ar_q.burst <= AxiBurstIncr;
+      ar_q.cache <= 4'b0011;
+      ar_q.prot  <= 3'b000;
+    end
+  end
+
+  assign ar_valid_o     = ar_valid_q;
+  assign ar_o           = ar_q;
+
+  // Record each burst for the in-order responses
+  assign burst_push     = issue;
+  assign burst_in.seq   = issue_seq_q;
+  assign burst_in.lane  = issue_wide_q ? {1'b0, head_offset[3]} : head_offset[3:2];
+  assign burst_in.count = count;
+  assign burst_in.wide  = issue_wide_q;
+  assign burst_in.last  = last_burst;
+
+  logic   burst_valid;
+  logic   burst_pop;
+  burst_t burst;
+
+  cur_fifo #(
+      .data_t(burst_t),
+      .Depth (Bursts)
+  ) u_bursts (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (burst_push),
+      .in_ready_o (burst_ready),
+      .in_data_i  (burst_in),
+      .out_valid_o(burst_valid),
+      .out_ready_i(burst_pop),
+      .out_data_o (burst),
+      .count_o    ()
+  );
+
+  // Buffer read data; a burst is used only once all its beats are in
+  logic                data_valid;
+  logic [IdxDataW-1:0] data;
+  logic                done_valid;
+  logic                done_err;
+  logic                error_acc_q;
+
+  cur_fifo #(
+      .data_t(logic [IdxDataW-1:0]),
+      .Depth (DataBeats)
+  ) u_data (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (r_valid_i),
+      .in_ready_o (),
+      .in_data_i  (r_i.data),
+      .out_valid_o(data_valid),
+      .out_ready_i(beat_pop),
+      .out_data_o (data),
+      .count_o    ()
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_acc_q <= 1'b0;
+    end else if (r_valid_i) begin
+      error_acc_q <= r_i.last ? 1'b0 : (error_acc_q || r_i.resp[1]);
+    end
+  end
+
+  cur_fifo #(
+      .data_t(logic),
+      .Depth (Bursts)
+  ) u_done (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (r_valid_i && r_i.last),
+      .in_ready_o (),
+      .in_data_i  (error_acc_q || r_i.resp[1]),
+      .out_valid_o(done_valid),
+      .out_ready_i(burst_pop),
+      .out_data_o (done_err),
+      .count_o    ()
+  );
+
+  // Consumer: one element or one end token a cycle
+  logic                                in_burst_q;
+  logic   [                       1:0] lane_q;
+  logic   [                       6:0] left_q;
+  logic   [                 ElemW-1:0] elem_q;
+  logic                                end_due_q;
+  logic   [                       1:0] lane;
+  logic   [                       6:0] left;
+  logic   [                       1:0] last_lane;
+  logic                                step;
+  logic                                discard;
+  logic                                token_valid;
+  token_t                              token;
+  logic                                token_room;
+  logic   [                       2:0] bags_pending;
+  logic   [$clog2(BagFifoDepth+1)-1:0] bag_count;
+  desc_t                               consume_desc;
+  logic   [                      63:0] element;
+  logic                                kill_valid;
+  logic   [                  SeqW-1:0] kill_seq;
+
+  logic   [               MaxJobs-1:0] abort_any;
+
+  assign abort_any    = MaxJobs'(abort_i);
+  assign consume_desc = job_table_i[consume_job.job].desc;
+  assign lane         = in_burst_q ? lane_q : burst.lane;
+  assign left         = in_burst_q ? left_q : burst.count;
+  assign last_lane    = burst.wide ? 2'd1 : 2'd3;
+  assign token_room   = (3'(bag_count) + bags_pending) < 3'(BagFifoDepth);
+
+  // Pick the element of the current lane
+  always_comb begin
+    if (burst.wide) begin
+      element = data[lane[0]*64+:64];
+    end else begin
+      element = {32'b0, data[lane*32+:32]};
+    end
+  end
+
+  always_comb begin
+    step            = 1'b0;
+    discard         = 1'b0;
+    token_valid     = 1'b0;
+    consume_job_pop = 1'b0;
+    kill_set        = '0;
+    token           = '0;
+    token.seq       = consume_job.seq;
+    token.job       = consume_job.job;
+    token.elem      = elem_q;
+    token.value     = element;
+    if (kill_valid) kill_set[kill_seq] = 1'b1;
+    if (burst_valid && done_valid && killed_q[burst.seq]) begin
+      // Drop the rest of a stopped job
+      step    = 1'b1;
+      discard = 1'b1;
+    end else if (consume_job_valid && killed_q[consume_job.seq]) begin
+      consume_job_pop = 1'b1;
+    end else if (consume_job_valid && token_room) begin
+      if (end_due_q || (consume_desc.bag_count == '0)) begin
+        token.kind      = TokEnd;
+        token.elem      = ElemW'(consume_desc.bag_count);
+        token_valid     = 1'b1;
+        consume_job_pop = 1'b1;
+      end else if (abort_any[consume_job.job]) begin
+        token.kind                = TokAbort;
+        token_valid               = 1'b1;
+        consume_job_pop           = 1'b1;
+        kill_set[consume_job.seq] = 1'b1;
+      end else if (burst_valid && done_valid && (burst.seq == consume_job.seq)) begin
+        if (done_err && !in_burst_q) begin
+          token.kind                = TokError;
+          token_valid               = 1'b1;
+          consume_job_pop           = 1'b1;
+          kill_set[consume_job.seq] = 1'b1;
+        end else begin
+          token.kind  = TokElem;
+          token_valid = 1'b1;
+          step        = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign beat_pop  = step && ((lane == last_lane) || (left == 7'd1));
+  assign burst_pop = step && (left == 7'd1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_burst_q <= 1'b0;
+      end_due_q  <= 1'b0;
+      elem_q     <= '0;
+    end else begin
+      if (step) begin
+        in_burst_q <= (left != 7'd1);
+      end
+      if (consume_job_pop) begin
+        end_due_q <= 1'b0;
+        elem_q    <= '0;
+      end else if (step && !discard) begin
+        end_due_q <= burst.last && (left == 7'd1);
+        elem_q    <= elem_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step) begin
+      lane_q <= beat_pop ? 2'b00 : lane + 1'b1;
+      left_q <= left - 1'b1;
+    end
+  end
+
+  // Subtract the low halves
+  logic          c1_valid_q;
+  token_t        c1_q;
+  logic   [63:0] prev_q;
+  logic   [63:0] c1_prev_q;
+  logic   [32:0] c1_low_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c1_valid_q <= 1'b0;
+    end else begin
+      c1_valid_q <= token_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (token_valid) begin
+      c1_q      <= token;
+      c1_prev_q <= prev_q;
+      c1_low_q  <= {1'b0, token.value[31:0]} - {1'b0, prev_q[31:0]};
+      if (token.kind == TokElem) prev_q <= token.value;
+    end
+  end
+
+  // Subtract the high halves and check
+  logic              c2_valid_q;
+  token_t            c2_q;
+  logic   [    63:0] c2_prev_q;
+  logic   [    32:0] c2_low_q;
+  logic   [    32:0] high;
+  logic              dead_q;
+  logic   [SeqW-1:0] dead_seq_q;
+  logic              bag_push;
+  bag_t              bag_in;
+  logic              ends_job;
+  logic              bag_fifo_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c2_valid_q <= 1'b0;
+    end else begin
+      c2_valid_q <= c1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (c1_valid_q) begin
+      c2_q      <= c1_q;
+      c2_prev_q <= c1_prev_q;
+      c2_low_q  <= c1_low_q;
+    end
+  end
+
+  assign high = {1'b0, c2_q.value[63:32]} - {1'b0, c2_prev_q[63:32]} - 33'(c2_low_q[32]);
+
+  always_comb begin
+    bag_push      = 1'b0;
+    ends_job      = 1'b0;
+    bag_in        = '0;
+    bag_in.job    = c2_q.job;
+    bag_in.bag    = BagW'(c2_q.elem - 1'b1);
+    bag_in.start  = c2_prev_q[PosW-1:0];
+    bag_in.len    = c2_low_q[LenW-1:0];
+    bag_in.status = StatusOk;
+    if (c2_valid_q && !(dead_q && (dead_seq_q == c2_q.seq))) begin
+      unique case (c2_q.kind)
+        TokElem: begin
+          if (c2_q.elem != '0) begin
+            bag_push = 1'b1;
+            if (high[32]) begin
+              bag_in.last   = 1'b1;
+              bag_in.status = StatusOffsetOrder;
+              ends_job      = 1'b1;
+            end else if ((high[31:0] != '0) || (c2_low_q[31:0] > 32'(MaxBagLen))) begin
+              bag_in.last   = 1'b1;
+              bag_in.status = StatusBagTooLong;
+              ends_job      = 1'b1;
+            end
+          end
+        end
+        TokEnd: begin
+          bag_push = 1'b1;
+          bag_in.last = 1'b1;
+          bag_in.bag = BagW'(c2_q.elem);
+        end
+        default: begin
+          bag_push      = 1'b1;
+          bag_in.last   = 1'b1;
+          bag_in.status = (c2_q.kind == TokError) ? StatusReadError : StatusAborted;
+          bag_in.bag    = (c2_q.elem == '0) ? '0 : BagW'(c2_q.elem - 1'b1);
+        end
+      endcase
+    end
+  end
+
+  assign kill_valid = ends_job;
+  assign kill_seq   = c2_q.seq;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dead_q <= 1'b0;
+    end else if (ends_job) begin
+      dead_q <= 1'b1;
+    end else if (c2_valid_q && (c2_q.seq != dead_seq_q)) begin
+      dead_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ends_job) dead_seq_q <= c2_q.seq;
+  end
+
+  assign bags_pending = 3'(c1_valid_q) + 3'(c2_valid_q);
+
+  cur_fifo #(
+      .data_t(bag_t),
+      .Depth (BagFifoDepth)
+  ) u_bag_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (bag_push),
+      .in_ready_o (bag_fifo_ready),
+      .in_data_i  (bag_in),
+      .out_valid_o(bag_valid_o),
+      .out_ready_i(bag_ready_i),
+      .out_data_o (bag_o),
+      .count_o    (bag_count)
+  );
+
+  /* verilator lint_on PINCONNECTEMPTY */
+  /* verilator lint_on UNUSEDSIGNAL */
+
+`ifndef SYNTHESIS
+  a_bag_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bag_push |-> bag_fifo_ready);
+
+  a_credit_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= CreditW'(DataBeats));
+
+  a_beat_has_burst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step |-> data_valid && burst_valid);
+
+  a_ar_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
+      ar_o
+  ));
+
+  a_bag_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bag_valid_o && !bag_ready_i |=> bag_valid_o && $stable(
+      bag_o
+  ));
+
+  a_burst_in_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue |-> (12'(issue_addr_q[11:4]) + 12'(beats)) <= 12'd256);
+`endif
+
+endmodule

@@ -1,0 +1,381 @@
+// Reducer slot choice
+
+module cur_split_grant #(
+    parameter cur_pkg::cfg_t Cfg    = cur_pkg::CfgDefault,
+    parameter type           info_t = logic
+) (
+    input  logic                                                          clk_i,
+    input  logic                                                          rst_ni,
+    input  cur_pkg::job_t       [        Cfg.jobs-1:0]                    job_table_i,
+    input  logic                [cur_pkg::MaxJobs-1:0]                    stop_i,
+    input  logic                [cur_pkg::MaxJobs-1:0][cur_pkg::BagW-1:0] stop_bag_i,
+    input  logic                                                          info_write_i,
+    input  logic                [   cur_pkg::WinW-1:0]                    info_win_i,
+    input  info_t                                                         info_i,
+    input  logic                                                          ready_valid_i,
+    output logic                                                          ready_ready_o,
+    input  logic                [   cur_pkg::WinW-1:0]                    ready_win_i,
+    output logic                                                          grant_valid_o,
+    input  logic                                                          grant_ready_i,
+    output cur_pkg::grant_t                                               grant_o,
+    output logic                                                          skip_valid_o,
+    input  logic                                                          skip_ready_i,
+    output logic                [   cur_pkg::WinW-1:0]                    skip_win_o,
+    input  logic                [    Cfg.reducers-1:0]                    slot_free_valid_i,
+    input  cur_pkg::slot_free_t [    Cfg.reducers-1:0]                    slot_free_i,
+    input  logic                [    Cfg.reducers-1:0]                    line_done_i
+);
+
+  import cur_pkg::*;
+
+  // Descriptors carry fields that other units use
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  localparam int unsigned R = Cfg.reducers;
+  localparam int unsigned P = Cfg.ports;
+  localparam int unsigned S = Cfg.slots;
+  localparam int unsigned Windows = Cfg.window;
+  localparam int unsigned Quarters = (R + 3) / 4;
+  localparam int unsigned Feeds = (R >= P) ? 1 : P / R;
+  localparam int unsigned WorkW = 24;
+  localparam int unsigned LinesW = InChunkW + LineW + 1;
+  localparam int unsigned LaneLog2 = $clog2(Cfg.lanes);
+  localparam int unsigned FifoDepth = 2;
+
+  // Keep chunk details by window index
+  logic  ready_take;
+  info_t info_read;
+
+  assign ready_take = ready_valid_i && ready_ready_o;
+
+  cur_ram_1r1w #(
+      .Words(Windows),
+      .Width($bits(info_t))
+  ) u_info_ram (
+      .clk_i       (clk_i),
+      .write_i     (info_write_i),
+      .write_addr_i(info_win_i),
+      .wdata_i     (info_i),
+      .read_i      (ready_take),
+      .read_addr_i (ready_win_i),
+      .rdata_o     (info_read)
+  );
+
+  // Size the group and decide on a cancel
+  logic             g1_valid_q;
+  logic             g1_fresh_q;
+  logic  [WinW-1:0] g1_win_q;
+  info_t            g1_hold_q;
+  info_t            g1_info;
+  desc_t            g1_desc;
+  logic  [     1:0] g1_log2_group;
+  logic  [ LineW:0] g1_row_lines;
+  logic             g1_cancel;
+  logic             g1_advance;
+  logic             g2_ready;
+
+  assign g1_info       = g1_fresh_q ? info_read : g1_hold_q;
+  assign g1_desc       = job_table_i[g1_info.job].desc;
+  assign g1_row_lines  = (LineW + 1)'((12'(g1_desc.dim) + 12'(Cfg.lanes - 1)) >> LaneLog2);
+  assign g1_cancel     = stop_i[g1_info.job] && (g1_info.bag > stop_bag_i[g1_info.job]);
+  assign g1_advance    = g1_valid_q && g2_ready;
+  assign ready_ready_o = !g1_valid_q || g1_advance;
+
+  always_comb begin
+    if (g1_desc.dim <= 11'd128) begin
+      g1_log2_group = 2'd0;
+    end else if (g1_desc.dim <= 11'd256) begin
+      g1_log2_group = 2'd1;
+    end else if (g1_desc.dim <= 11'd512) begin
+      g1_log2_group = 2'd2;
+    end else begin
+      g1_log2_group = 2'd3;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      g1_valid_q <= 1'b0;
+      g1_fresh_q <= 1'b0;
+    end else begin
+      g1_fresh_q <= ready_take;
+      if (ready_ready_o) g1_valid_q <= ready_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    g1_hold_q <= g1_info;
+    if (ready_take) g1_win_q <= ready_win_i;
+  end
+
+  // Chunk being placed, in two phases: quarter winners, then the final choice
+  logic                g2_valid_q;
+  logic                g2_phase_q;
+  logic   [  WinW-1:0] g2_win_q;
+  logic   [       1:0] g2_log2_group_q;
+  logic   [LinesW-1:0] g2_lines_q;
+  logic                g2_cancel_q;
+  logic                g2_done;
+  logic                found;
+  logic                grant_room;
+  logic                skip_room;
+  logic                grant_push;
+  logic                skip_push;
+  grant_t              grant_in;
+
+  assign g2_ready = !g2_valid_q || g2_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      g2_valid_q <= 1'b0;
+      g2_phase_q <= 1'b0;
+    end else begin
+      if (g2_ready) begin
+        g2_valid_q <= g1_valid_q;
+        g2_phase_q <= 1'b0;
+      end else if (g2_valid_q && !g2_phase_q && !g2_cancel_q && found) begin
+        g2_phase_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (g1_advance) begin
+      g2_win_q        <= g1_win_q;
+      g2_log2_group_q <= g1_log2_group;
+      g2_lines_q      <= LinesW'(g1_info.count) * LinesW'(g1_row_lines);
+      g2_cancel_q     <= g1_cancel;
+    end
+  end
+
+  // Find free aligned groups
+  logic [     R-1:0][        S-1:0] free_q;
+  logic [     R-1:0][    WorkW-1:0] active_q;
+  logic [     R-1:0][    WorkW-1:0] done_q;
+  logic [     R-1:0][    WorkW-1:0] work_q;
+  logic [LinesW-1:0]                group_lines_q[MaxReducers][S];
+  logic [     R-1:0]                has;
+  logic [     R-1:0][$clog2(S)-1:0] base;
+  logic [     S-1:0]                group_mask;
+
+  assign group_mask = S'((1 << (1 << g2_log2_group_q)) - 1);
+
+  always_comb begin
+    for (int r = 0; r < R; r++) begin
+      has[r]  = 1'b0;
+      base[r] = '0;
+      for (int b = S - 1; b >= 0; b--) begin
+        logic [S-1:0] mask;
+        mask = group_mask << b;
+        if (((b & ((1 << g2_log2_group_q) - 1)) == 0) && ((free_q[r] & mask) == mask)) begin
+          has[r]  = 1'b1;
+          base[r] = ($clog2(S))'(b);
+        end
+      end
+    end
+  end
+
+  // Pick quarter winners by least work
+  logic [Quarters-1:0]                quarter_valid_q;
+  logic [Quarters-1:0][     RedW-1:0] quarter_reducer_q;
+  logic [Quarters-1:0][    WorkW-1:0] quarter_work_q;
+  logic [Quarters-1:0][$clog2(S)-1:0] quarter_base_q;
+  logic [Quarters-1:0]                quarter_valid;
+  logic [Quarters-1:0][     RedW-1:0] quarter_reducer;
+  logic [Quarters-1:0][    WorkW-1:0] quarter_work;
+  logic [Quarters-1:0][$clog2(S)-1:0] quarter_base;
+
+  always_comb begin
+    for (int q = 0; q < Quarters; q++) begin
+      quarter_valid[q]   = 1'b0;
+      quarter_reducer[q] = '0;
+      quarter_work[q]    = '0;
+      quarter_base[q]    = '0;
+      for (int i = 3; i >= 0; i--) begin
+        int r;
+        r = q * 4 + i;
+        if ((r < R) && has[r] && (!quarter_valid[q] || (work_q[r] <= quarter_work[q]))) begin
+          quarter_valid[q]   = 1'b1;
+          quarter_reducer[q] = RedW'(r);
+          quarter_work[q]    = work_q[r];
+          quarter_base[q]    = base[r];
+        end
+      end
+    end
+  end
+
+  assign found = quarter_valid != '0;
+
+  always_ff @(posedge clk_i) begin
+    if (g2_valid_q && !g2_phase_q) begin
+      quarter_valid_q   <= quarter_valid;
+      quarter_reducer_q <= quarter_reducer;
+      quarter_work_q    <= quarter_work;
+      quarter_base_q    <= quarter_base;
+    end
+  end
+
+  // Pick among the quarter winners
+  logic                      pick_valid;
+  logic [     RedW-1:0]      pick_reducer;
+  logic [    WorkW-1:0]      pick_work;
+  logic [$clog2(S)-1:0]      pick_base;
+  logic [        R-1:0][1:0] port_turn_q;
+  logic [    PortW-1:0]      pick_port;
+
+  always_comb begin
+    pick_valid   = 1'b0;
+    pick_reducer = '0;
+    pick_work    = '0;
+    pick_base    = '0;
+    for (int q = Quarters - 1; q >= 0; q--) begin
+      if (quarter_valid_q[q] && (!pick_valid || (quarter_work_q[q] <= pick_work))) begin
+        pick_valid   = 1'b1;
+        pick_reducer = quarter_reducer_q[q];
+        pick_work    = quarter_work_q[q];
+        pick_base    = quarter_base_q[q];
+      end
+    end
+  end
+
+  // Port of the reducer, alternating where several ports feed it
+  always_comb begin
+    if (R >= P) begin
+      pick_port = PortW'(pick_reducer) & PortW'(P - 1);
+    end else begin
+      pick_port = PortW'(pick_reducer) + PortW'(R * 32'(port_turn_q[pick_reducer] & 2'(Feeds - 1)));
+    end
+  end
+
+  always_comb begin
+    grant_push       = 1'b0;
+    skip_push        = 1'b0;
+    g2_done          = 1'b0;
+    grant_in         = '0;
+    grant_in.win     = g2_win_q;
+    grant_in.cancel  = g2_cancel_q;
+    grant_in.port    = pick_port;
+    grant_in.reducer = pick_reducer;
+    grant_in.slot    = SlotW'(pick_base);
+    if (g2_valid_q && g2_cancel_q) begin
+      grant_push = grant_room && skip_room;
+      skip_push  = grant_push;
+      g2_done    = grant_push;
+      grant_in.port    = '0;
+      grant_in.reducer = '0;
+      grant_in.slot    = '0;
+    end else if (g2_valid_q && g2_phase_q) begin
+      grant_push = grant_room;
+      g2_done    = grant_room;
+    end
+  end
+
+  logic take;
+
+  assign take = grant_push && !g2_cancel_q;
+
+  // Track slot maps and outstanding work
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q      <= '1;
+      active_q    <= '0;
+      done_q      <= '0;
+      work_q      <= '0;
+      port_turn_q <= '0;
+    end else begin
+      for (int r = 0; r < R; r++) begin
+        logic [     S-1:0] free;
+        logic [ WorkW-1:0] active;
+        logic [ WorkW-1:0] done;
+        logic [LinesW-1:0] released;
+        free     = free_q[r];
+        active   = active_q[r];
+        done     = done_q[r] + WorkW'(line_done_i[r]);
+        released = group_lines_q[r][slot_free_i[r].slot];
+        if (slot_free_valid_i[r]) begin
+          free   = free | (S'((1 << (1 << slot_free_i[r].log2_group)) - 1) << slot_free_i[r].slot);
+          active = active - WorkW'(released);
+          done   = (done > WorkW'(released)) ? done - WorkW'(released) : '0;
+        end
+        if (take && (pick_reducer == RedW'(r))) begin
+          free   = free & ~(group_mask << pick_base);
+          active = active + WorkW'(g2_lines_q);
+          port_turn_q[r] <= port_turn_q[r] + 1'b1;
+        end
+        free_q[r]   <= free;
+        active_q[r] <= active;
+        done_q[r]   <= done;
+        work_q[r]   <= (active > done) ? active - done : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) group_lines_q[pick_reducer][pick_base] <= g2_lines_q;
+  end
+
+  // Queue grants to idx and skips to merge
+  cur_fifo #(
+      .data_t(grant_t),
+      .Depth (FifoDepth)
+  ) u_grant_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (grant_push),
+      .in_ready_o (grant_room),
+      .in_data_i  (grant_in),
+      .out_valid_o(grant_valid_o),
+      .out_ready_i(grant_ready_i),
+      .out_data_o (grant_o),
+      .count_o    ()
+  );
+
+  cur_fifo #(
+      .data_t(logic [WinW-1:0]),
+      .Depth (FifoDepth)
+  ) u_skip_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (skip_push),
+      .in_ready_o (skip_room),
+      .in_data_i  (g2_win_q),
+      .out_valid_o(skip_valid_o),
+      .out_ready_i(skip_ready_i),
+      .out_data_o (skip_win_o),
+      .count_o    ()
+  );
+
+  /* verilator lint_on PINCONNECTEMPTY */
+  /* verilator lint_on UNUSEDSIGNAL */
+
+`ifndef SYNTHESIS
+  a_take_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take |-> (free_q[pick_reducer] & (group_mask << pick_base)) == (group_mask << pick_base));
+
+  a_take_found :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> pick_valid);
+
+  a_grant_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_valid_o && !grant_ready_i |=> grant_valid_o && $stable(
+      grant_o
+  ));
+
+  a_skip_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      skip_valid_o && !skip_ready_i |=> skip_valid_o && $stable(
+      skip_win_o
+  ));
+
+  for (genvar r = 0; r < R; r++) begin : g_check
+    a_free_busy_group :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        slot_free_valid_i[r] |->
+        (free_q[r] & (S'((1 << (1 << slot_free_i[r].log2_group)) - 1) << slot_free_i[r].slot))
+        == '0);
+  end
+`endif
+
+endmodule
