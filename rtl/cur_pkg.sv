@@ -514,7 +514,7 @@ package cur_pkg;
     rd_kind_e            kind;
     logic                row_first;   // first beat of the row
     logic                row_last;    // last beat of the row
-    logic                chunk_last;  // with row_last: last row of the chunk
+    logic                chunk_last;  // every beat or line of the chunk's last row
     status_e             status;      // ReadError on SLVERR or DECERR, or the entry's status
     logic [5:0]          offset;      // row start byte in its first beat
     logic [SlotW-1:0]    slot;
@@ -530,7 +530,7 @@ package cur_pkg;
     rd_kind_e            kind;        // RdRow, RdZero (zeros), RdEnd, RdErr
     logic [LineW-1:0]    line;        // line within the row
     logic                row_last;    // last line of the row
-    logic                chunk_last;  // with row_last: last row of the chunk
+    logic                chunk_last;  // every beat or line of the chunk's last row
     status_e             status;      // first error seen on this row or entry
     logic [SlotW-1:0]    slot;
     logic [WinW-1:0]     win;

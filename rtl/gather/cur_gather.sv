@@ -403,9 +403,8 @@ module cur_gather #(
         rd_next.addr   = {head.addr[AddrW-1:BeatBits], {BeatBits{1'b0}}};
         rd_next.offset = head.addr[BeatBits-1:0];
         if (page_cross) begin
-          rd_next.len        = {2'b00, page_rest};
-          rd_next.row_last   = 1'b0;
-          rd_next.chunk_last = 1'b0;
+          rd_next.len      = {2'b00, page_rest};
+          rd_next.row_last = 1'b0;
         end else begin
           rd_next.len = {2'b00, row_span};
         end

@@ -375,7 +375,7 @@ module cur_rob #(
     d0_beat.kind       = meta_head.kind;
     d0_beat.row_first  = meta_head.row_first && (!head_row || (beat_idx_q == '0));
     d0_beat.row_last   = meta_head.row_last && head_last_beat;
-    d0_beat.chunk_last = meta_head.chunk_last && meta_head.row_last && head_last_beat;
+    d0_beat.chunk_last = meta_head.chunk_last;
     d0_beat.status     = (head_row && beat_err_q[rd_ptr_q]) ? StatusReadError : meta_head.status;
     d0_beat.offset     = meta_head.offset;
     d0_beat.slot       = meta_head.slot;
