@@ -9,7 +9,10 @@ PY_PKGS   := numpy==2.4.6 ml-dtypes==0.7.0 softfloatpy==1.2.3.post1
 
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab model synth pnr clean
+# Units whose mutants run in CI: those whose own tests pass
+MUTANT_UNITS ?= arith reduce merge
+
+.PHONY: all lint lint-verilator lint-slang test elab mutants model synth pnr print-sim clean
 
 all: lint test elab
 
@@ -43,6 +46,13 @@ elab:
 	  echo "elab: $$b"; \
 	  $(ELAB_CMD) --top cur_build_$$b -f $(RTL_F) syn/builds/cur_build_$$b.sv || exit 1; \
 	done
+
+# One-line RTL faults on copies of the tree
+mutants: $(PY)
+	MUTANT_UNITS='$(MUTANT_UNITS)' bash dv/mutants/run.sh
+
+print-sim:
+	@echo '$(SIM_CMD)'
 
 # Ordering models, outside CI
 model:
