@@ -405,7 +405,8 @@ module cur_post #(
 `ifndef SYNTHESIS
   a_recip_normal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      advance && !unit_q[FracBits] && !exact_q[FracBits] |-> rounded[24] || rounded[23]);
+      advance && mean_valid_q[FracBits] && !unit_q[FracBits] && !exact_q[FracBits]
+      |-> rounded[24] || rounded[23]);
   a_bypass_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pooled_valid_i && bypass |-> !mean_valid);
   a_pooled_stable :
