@@ -38,7 +38,7 @@ lint-slang:
 
 # Self-checking unit and top-level tests
 test: $(PY)
-	CUR_SIM='$(SIM_CMD)' $(PY) dv/run_tests.py $(TEST_ARGS)
+	CUR_SIM='$(SIM_CMD)' CUR_SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' $(PY) dv/run_tests.py $(TEST_ARGS)
 
 # Elaboration checks: latches, loops, undriven and multiply driven nets
 elab:
