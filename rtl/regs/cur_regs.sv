@@ -117,46 +117,50 @@ module cur_regs #(
   end
 
   // Register file
-  logic     [Rings-1:0]               ring_ready;
-  logic     [Rings-1:0][   AddrW-1:0] desc_base;
-  logic     [Rings-1:0][DescIdxW-1:0] desc_head;
-  logic     [Rings-1:0][   AddrW-1:0] cpl_base;
-  logic     [Rings-1:0][DescIdxW-1:0] cpl_tail;
-  logic     [Rings-1:0]               ring_abort;
-  logic     [Rings-1:0]               ring_busy_q;
-  logic                               pick;
-  logic     [RingW-1:0]               pick_ring;
-  logic     [Rings-1:0]               halt;
-  logic                               record_valid;
-  logic                               record_irq_q;
-  logic     [RingW-1:0]               cpl_ring_q;
-  cpl_rec_t                           record_q;
+  logic     [   Rings-1:0]               ring_ready;
+  logic     [   Rings-1:0][   AddrW-1:0] desc_base;
+  logic     [   Rings-1:0][DescIdxW-1:0] desc_head;
+  logic     [   Rings-1:0][   AddrW-1:0] cpl_base;
+  logic     [   Rings-1:0][DescIdxW-1:0] cpl_tail;
+  logic     [   Rings-1:0]               ring_abort;
+  logic     [   Rings-1:0]               ring_busy_q;
+  logic                                  pick;
+  logic     [   RingW-1:0]               pick_ring;
+  logic                                  desc_err_valid;
+  logic     [   RingW-1:0]               desc_err_ring;
+  logic     [DescIdxW-1:0]               desc_err_index;
+  logic                                  record_valid;
+  logic                                  record_irq_q;
+  logic     [   RingW-1:0]               cpl_ring_q;
+  cpl_rec_t                              record_q;
 
   cur_regs_file #(
       .Cfg      (Cfg),
       .apb_req_t(apb_req_t),
       .apb_rsp_t(apb_rsp_t)
   ) u_file (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .apb_req_i     (apb_req_i),
-      .apb_rsp_o     (apb_rsp_o),
-      .ring_ready_o  (ring_ready),
-      .desc_base_o   (desc_base),
-      .desc_head_o   (desc_head),
-      .cpl_base_o    (cpl_base),
-      .cpl_tail_o    (cpl_tail),
-      .abort_o       (ring_abort),
-      .ring_busy_i   (ring_busy_q),
-      .fetch_valid_i (pick),
-      .fetch_ring_i  (pick_ring),
-      .halt_i        (halt),
-      .record_valid_i(record_valid),
-      .record_ring_i (cpl_ring_q),
-      .record_err_i  (cpl_resp_err_i),
-      .record_irq_i  (record_irq_q),
-      .record_i      (record_q),
-      .irq_o         (irq_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .apb_req_i       (apb_req_i),
+      .apb_rsp_o       (apb_rsp_o),
+      .ring_ready_o    (ring_ready),
+      .desc_base_o     (desc_base),
+      .desc_head_o     (desc_head),
+      .cpl_base_o      (cpl_base),
+      .cpl_tail_o      (cpl_tail),
+      .abort_o         (ring_abort),
+      .ring_busy_i     (ring_busy_q),
+      .fetch_valid_i   (pick),
+      .fetch_ring_i    (pick_ring),
+      .desc_err_valid_i(desc_err_valid),
+      .desc_err_ring_i (desc_err_ring),
+      .desc_err_index_i(desc_err_index),
+      .record_valid_i  (record_valid),
+      .record_ring_i   (cpl_ring_q),
+      .record_err_i    (cpl_resp_err_i),
+      .record_irq_i    (record_irq_q),
+      .record_i        (record_q),
+      .irq_o           (irq_o)
   );
 
   // Hold job slots, allocated and freed in admission order
@@ -342,12 +346,9 @@ module cur_regs #(
   end
 
   // Halt the ring of a failed descriptor read
-  always_comb begin
-    halt = '0;
-    if (desc_last && beat_err) begin
-      halt[job_ring_q[fill_ptr_q]] = 1'b1;
-    end
-  end
+  assign desc_err_valid = desc_last && beat_err;
+  assign desc_err_ring  = job_ring_q[fill_ptr_q];
+  assign desc_err_index = desc_index_q[fill_ptr_q];
 
   // Start jobs in admission order, or finish them here
   logic               start_pending;
@@ -388,11 +389,12 @@ module cur_regs #(
   logic       [32:0] cpl_low_q;
   logic              cpl_wr_valid_q;
   cpl_wr_t           cpl_wr_q;
+  logic              cpl_skip;
   logic              cpl_free;
   cpl_rec_t          record;
-  logic              record_abort;
 
-  assign record_abort = abort_q[cpl_ptr_q];
+  // Take the pipeline's outcome as it is, since an aborted job whose bags had all started ends
+  // with its own status
   always_comb begin
     record              = '0;
     record.desc_index   = desc_index_q[cpl_ptr_q];
@@ -401,19 +403,13 @@ module cur_regs #(
     record.status       = fin_status_q[cpl_ptr_q];
     record.error_bag    = fin_bag_q[cpl_ptr_q];
     record.error_pos    = fin_pos_q[cpl_ptr_q];
-
-    // Report an abort for every job of an aborted ring, at the bag it reached
-    if (record_abort) begin
-      record.status = StatusAborted;
-      if (fin_status_q[cpl_ptr_q] == StatusOk) begin
-        record.error_bag = fin_bags_q[cpl_ptr_q];
-        record.error_pos = '0;
-      end
-    end
   end
 
-  assign cpl_free     = (cpl_state_q == CplWait) && cpl_resp_valid_i;
-  assign record_valid = cpl_free;
+  // Drop the slot of a failed descriptor read without a record
+  assign cpl_skip = (cpl_state_q == CplIdle) && (state_q[cpl_ptr_q] == SlotFinished)
+      && (verdict_q[cpl_ptr_q] == StatusReadError);
+  assign record_valid = (cpl_state_q == CplWait) && cpl_resp_valid_i;
+  assign cpl_free = record_valid || cpl_skip;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -427,12 +423,11 @@ module cur_regs #(
     end else begin
       unique case (cpl_state_q)
         CplIdle: begin
-          if (state_q[cpl_ptr_q] == SlotFinished) begin
-            cpl_ring_q <= job_ring_q[cpl_ptr_q];
-            record_q <= record;
-            record_irq_q <= job_table_o[cpl_ptr_q].desc.irq_en
-                && (verdict_q[cpl_ptr_q] != StatusReadError);
-            cpl_state_q <= CplAddLow;
+          if ((state_q[cpl_ptr_q] == SlotFinished) && !cpl_skip) begin
+            cpl_ring_q   <= job_ring_q[cpl_ptr_q];
+            record_q     <= record;
+            record_irq_q <= job_table_o[cpl_ptr_q].desc.irq_en;
+            cpl_state_q  <= CplAddLow;
           end
         end
         CplAddLow: begin
@@ -690,6 +685,9 @@ module cur_regs #(
         end else if (record_valid && cpl_ring_q == RingW'(r)) begin
           record_seen_q[r] <= 1'b1;
           record_last_q[r] <= record_q.desc_index;
+        end else if (cpl_skip && job_ring_q[cpl_ptr_q] == RingW'(r)) begin
+          record_seen_q[r] <= 1'b1;
+          record_last_q[r] <= desc_index_q[cpl_ptr_q];
         end
       end
     end

@@ -5,32 +5,34 @@ module cur_regs_file #(
     parameter type           apb_req_t = cur_pkg::apb_req_t,
     parameter type           apb_rsp_t = cur_pkg::apb_rsp_t
 ) (
-    input  logic                                                          clk_i,
-    input  logic                                                          rst_ni,
+    input  logic                                                             clk_i,
+    input  logic                                                             rst_ni,
     // verilator lint_off UNUSEDSIGNAL
     // Protection and the byte offset within a word do not change the access
-    input  apb_req_t                                                      apb_req_i,
+    input  apb_req_t                                                         apb_req_i,
     // verilator lint_on UNUSEDSIGNAL
-    output apb_rsp_t                                                      apb_rsp_o,
-    output logic              [cur_pkg::Rings-1:0]                        ring_ready_o,
-    output logic              [cur_pkg::Rings-1:0][   cur_pkg::AddrW-1:0] desc_base_o,
-    output logic              [cur_pkg::Rings-1:0][cur_pkg::DescIdxW-1:0] desc_head_o,
-    output logic              [cur_pkg::Rings-1:0][   cur_pkg::AddrW-1:0] cpl_base_o,
-    output logic              [cur_pkg::Rings-1:0][cur_pkg::DescIdxW-1:0] cpl_tail_o,
-    output logic              [cur_pkg::Rings-1:0]                        abort_o,
-    input  logic              [cur_pkg::Rings-1:0]                        ring_busy_i,
-    input  logic                                                          fetch_valid_i,
-    input  logic              [cur_pkg::RingW-1:0]                        fetch_ring_i,
-    input  logic              [cur_pkg::Rings-1:0]                        halt_i,
-    input  logic                                                          record_valid_i,
-    input  logic              [cur_pkg::RingW-1:0]                        record_ring_i,
-    input  logic                                                          record_err_i,
-    input  logic                                                          record_irq_i,
+    output apb_rsp_t                                                         apb_rsp_o,
+    output logic              [   cur_pkg::Rings-1:0]                        ring_ready_o,
+    output logic              [   cur_pkg::Rings-1:0][   cur_pkg::AddrW-1:0] desc_base_o,
+    output logic              [   cur_pkg::Rings-1:0][cur_pkg::DescIdxW-1:0] desc_head_o,
+    output logic              [   cur_pkg::Rings-1:0][   cur_pkg::AddrW-1:0] cpl_base_o,
+    output logic              [   cur_pkg::Rings-1:0][cur_pkg::DescIdxW-1:0] cpl_tail_o,
+    output logic              [   cur_pkg::Rings-1:0]                        abort_o,
+    input  logic              [   cur_pkg::Rings-1:0]                        ring_busy_i,
+    input  logic                                                             fetch_valid_i,
+    input  logic              [   cur_pkg::RingW-1:0]                        fetch_ring_i,
+    input  logic                                                             desc_err_valid_i,
+    input  logic              [   cur_pkg::RingW-1:0]                        desc_err_ring_i,
+    input  logic              [cur_pkg::DescIdxW-1:0]                        desc_err_index_i,
+    input  logic                                                             record_valid_i,
+    input  logic              [   cur_pkg::RingW-1:0]                        record_ring_i,
+    input  logic                                                             record_err_i,
+    input  logic                                                             record_irq_i,
     // verilator lint_off UNUSEDSIGNAL
     // The error record keeps the status, index, bag and position only
-    input  cur_pkg::cpl_rec_t                                             record_i,
+    input  cur_pkg::cpl_rec_t                                                record_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic              [cur_pkg::Rings-1:0]                        irq_o
+    output logic              [   cur_pkg::Rings-1:0]                        irq_o
 );
 
   import cur_pkg::*;
@@ -40,17 +42,6 @@ module cur_regs_file #(
   localparam int unsigned IrqBits = 3;
   localparam logic [3:0] PageGlobal = 4'h0;
   localparam logic [3:0] PageRings = 4'h1;
-
-  // Open the port one cycle after reset
-  logic live_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
 
   // Decode the access
   logic             access;
@@ -62,7 +53,7 @@ module cur_regs_file #(
   logic [      5:0] ring_offset;
   logic             mapped;
 
-  assign access = apb_req_i.psel && apb_req_i.penable && live_q;
+  assign access = apb_req_i.psel && apb_req_i.penable;
   assign write = access && apb_req_i.pwrite;
   assign global_page = (apb_req_i.paddr[11:8] == PageGlobal);
   assign ring_page = (apb_req_i.paddr[11:8] == PageRings);
@@ -103,15 +94,20 @@ module cur_regs_file #(
     logic [        31:0] new_value;
     logic                write_ctrl;
     logic                write_config;
+    logic                abort_take;
     logic                fetch;
     logic                record;
     logic                record_ok;
     logic                record_bad;
+    logic                record_lost;
+    logic                desc_err;
     logic                error_halt;
     logic [DescIdxW-1:0] desc_head_next;
     logic [DescIdxW-1:0] cpl_tail_next;
     logic [DescIdxW-1:0] reserve_next;
     logic [DescIdxW-1:0] reserve_prev;
+    logic [DescIdxW-1:0] reserve_prev2;
+    logic [DescIdxW-1:0] reserve_step;
     logic [ IrqBits-1:0] irq_set;
     logic [ IrqBits-1:0] irq_clear;
 
@@ -119,11 +115,14 @@ module cur_regs_file #(
     assign write_ctrl   = write_ring && (ring_offset == RingCtrl);
     assign write_config = write_ring && !enable_q[r] && !ring_busy_i[r] && !pending_q[r];
     assign new_value    = (old_value & ~strobe_mask) | (apb_req_i.pwdata & strobe_mask);
+    assign abort_take   = write_ctrl && new_value[CtrlAbort] && !halted_q[r];
     assign fetch        = fetch_valid_i && (fetch_ring_i == RingW'(r));
     assign record       = record_valid_i && (record_ring_i == RingW'(r));
     assign record_ok    = record && !record_err_i;
     assign record_bad   = record_ok && (record_i.status != StatusOk);
-    assign error_halt   = halt_i[r] || (record && record_err_i);
+    assign record_lost  = record && record_err_i;
+    assign desc_err     = desc_err_valid_i && (desc_err_ring_i == RingW'(r));
+    assign error_halt   = desc_err || record_lost;
 
     // Merge byte strobes into the old value
     always_comb begin
@@ -146,6 +145,20 @@ module cur_regs_file #(
     assign cpl_tail_next = (cpl_tail_q[r] + 1'b1 == cpl_size_q[r]) ? '0 : cpl_tail_q[r] + 1'b1;
     assign reserve_next = (cpl_reserve_q[r] + 1'b1 == cpl_size_q[r]) ? '0 : cpl_reserve_q[r] + 1'b1;
     assign reserve_prev = (cpl_reserve_q[r] == '0) ? cpl_size_q[r] - 1'b1 : cpl_reserve_q[r] - 1'b1;
+    assign reserve_prev2 = (cpl_reserve_q[r] < DescIdxW'(2))
+        ? cpl_reserve_q[r] + cpl_size_q[r] - DescIdxW'(2) : cpl_reserve_q[r] - DescIdxW'(2);
+
+    // Reserve an entry per fetch and give one back per failed fetch or lost record
+    always_comb begin
+      unique case ({
+        fetch, desc_err, record_lost
+      })
+        3'b100: reserve_step = reserve_next;
+        3'b010, 3'b001, 3'b111: reserve_step = reserve_prev;
+        3'b011: reserve_step = reserve_prev2;
+        default: reserve_step = cpl_reserve_q[r];
+      endcase
+    end
 
     // Update control, halt and abort
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -155,16 +168,18 @@ module cur_regs_file #(
         halted_q[r]     <= 1'b0;
         abort_q[r]      <= 1'b0;
       end else begin
-        abort_q[r] <= write_ctrl && new_value[CtrlAbort];
+        abort_q[r] <= abort_take;
         if (write_ctrl) begin
           irq_enable_q[r] <= new_value[CtrlIrqEnable];
           enable_q[r]     <= new_value[CtrlEnable] && !new_value[CtrlAbort];
           if (new_value[CtrlEnable] && !new_value[CtrlAbort]) begin
             halted_q[r] <= 1'b0;
           end
-          if (new_value[CtrlAbort]) begin
-            halted_q[r] <= 1'b1;
-          end
+        end
+
+        // Halt on an abort, which a halted ring ignores
+        if (abort_take) begin
+          halted_q[r] <= 1'b1;
         end
         if (error_halt) begin
           enable_q[r] <= 1'b0;
@@ -222,12 +237,7 @@ module cur_regs_file #(
           cpl_head_q[r] <= new_value[DescIdxW-1:0];
         end
 
-        // Give back the entry of a lost record
-        if (fetch && !(record && record_err_i)) begin
-          cpl_reserve_q[r] <= reserve_next;
-        end else if (!fetch && record && record_err_i) begin
-          cpl_reserve_q[r] <= reserve_prev;
-        end
+        cpl_reserve_q[r] <= reserve_step;
 
         if (write_config && (ring_offset == RingCplSize)) begin
           cpl_size_q[r]    <= new_value[DescIdxW-1:0];
@@ -255,9 +265,9 @@ module cur_regs_file #(
     // Set interrupt status over a clear in the same cycle
     always_comb begin
       irq_set            = '0;
-      irq_set[IrqDone]   = record && record_irq_i && !record_err_i;
+      irq_set[IrqDone]   = record_ok && record_irq_i;
       irq_set[IrqError]  = record_bad || error_halt;
-      irq_set[IrqHalted] = error_halt || (write_ctrl && new_value[CtrlAbort]);
+      irq_set[IrqHalted] = error_halt || abort_take;
       irq_clear          = '0;
       if (write_ring && (ring_offset == RingIrqStatus) && apb_req_i.pstrb[0]) begin
         irq_clear = apb_req_i.pwdata[IrqBits-1:0];
@@ -274,9 +284,14 @@ module cur_regs_file #(
         err_pos_q[r]    <= '0;
       end else begin
         irq_status_q[r] <= (irq_status_q[r] & ~irq_clear) | irq_set;
-        if (record && record_err_i) begin
+        if (record_lost) begin
           err_status_q[r] <= StatusWriteError;
           err_index_q[r]  <= record_i.desc_index;
+          err_bag_q[r]    <= '0;
+          err_pos_q[r]    <= '0;
+        end else if (desc_err) begin
+          err_status_q[r] <= StatusReadError;
+          err_index_q[r]  <= desc_err_index_i;
           err_bag_q[r]    <= '0;
           err_pos_q[r]    <= '0;
         end else if (record_bad) begin
@@ -321,10 +336,10 @@ module cur_regs_file #(
   assign abort_o = abort_q;
 
   // Capture read data in every selected cycle. The access phase then returns the value sampled
-  // one cycle earlier, so no access needs a wait state.
+  // one cycle earlier, so no access needs a wait state. The capture flop has no reset, because
+  // an access that spans the reset release must return the registers' reset values.
   logic [31:0] global_rdata;
   logic [31:0] rdata_q;
-  logic        slverr_q;
 
   always_comb begin
     unique case ({
@@ -339,12 +354,8 @@ module cur_regs_file #(
     endcase
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rdata_q  <= '0;
-      slverr_q <= 1'b0;
-    end else if (apb_req_i.psel) begin
-      slverr_q <= !mapped;
+  always_ff @(posedge clk_i) begin
+    if (apb_req_i.psel) begin
       if (!mapped) begin
         rdata_q <= '0;
       end else if (ring_page) begin
@@ -355,11 +366,13 @@ module cur_regs_file #(
     end
   end
 
+  // Drive PREADY from the synchronized reset, so an access that spans the release completes in
+  // the first cycle after it
   always_comb begin
     apb_rsp_o         = '0;
-    apb_rsp_o.pready  = live_q;
+    apb_rsp_o.pready  = rst_ni;
     apb_rsp_o.prdata  = rdata_q;
-    apb_rsp_o.pslverr = slverr_q;
+    apb_rsp_o.pslverr = access && !mapped;
   end
 
 `ifndef SYNTHESIS
@@ -393,10 +406,7 @@ module cur_regs_file #(
 
   // Check no wait states once out of reset
   a_apb_no_wait :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      apb_req_i.psel && apb_req_i.penable && $past(
-      live_q
-  ) |-> apb_rsp_o.pready);
+  assert property (@(posedge clk_i) rst_ni |-> apb_rsp_o.pready);
 
   // Keep pointers inside their rings
   for (genvar r = 0; r < Rings; r++) begin : g_ring_checks
@@ -409,6 +419,15 @@ module cur_regs_file #(
     a_fetch_only_ready :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         fetch_valid_i && fetch_ring_i == RingW'(r) |-> enable_q[r] && !halted_q[r]);
+    a_reserve_in_ring :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cpl_size_q[r] != '0 |-> cpl_reserve_q[r] < cpl_size_q[r]);
+
+    // Abort only a ring that is not halted yet
+    a_abort_once :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) abort_o[r] |-> halted_q[r] && !$past(
+        halted_q[r]
+    ));
   end
 `endif
 
