@@ -69,7 +69,7 @@ def first_failure(text):
     """The first error of a log with the two lines after it."""
     lines = text.splitlines()
     for n, line in enumerate(lines):
-        if re.match(r"^(ERROR|Error|%Error|FATAL|TB FAIL)", line) or "Assertion" in line:
+        if re.match(r"^(ERROR|Error|%Error|FATAL|TB FAIL)", line) or re.search(r":\d+: error:", line):
             return " | ".join(x.strip() for x in lines[n:n + 3] if "Time:" not in x)
     return ""
 
@@ -173,7 +173,7 @@ def main():
                         help="run top-level tests on this build only")
     parser.add_argument("--no-unit", action="store_true", help="skip the unit tests")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("CUR_JOBS", "0")) or
-                        max(1, (os.cpu_count() or 2) // 2))
+                        os.cpu_count() or 2)
     args = parser.parse_args()
 
     tests = load_cases()

@@ -1,0 +1,226 @@
+# Test scenario: memory image, test program and expected stream
+
+import json
+import os
+import struct
+
+import numpy as np
+
+import sls_model as m
+
+REG_ID = 0x000
+REG_VERSION = 0x004
+REG_BUILD0 = 0x008
+REG_BUILD1 = 0x00C
+REG_IRQ = 0x010
+
+CTRL, STATUS, DESC_LO, DESC_HI, DESC_SIZE, DESC_TAIL, DESC_HEAD = 0x00, 0x04, 0x08, 0x0C, 0x10, 0x14, 0x18
+CPL_LO, CPL_HI, CPL_SIZE, CPL_HEAD, CPL_TAIL = 0x1C, 0x20, 0x24, 0x28, 0x2C
+IRQ_STATUS, ERR_STATUS, ERR_BAG, ERR_POS = 0x30, 0x34, 0x38, 0x3C
+
+BUILDS = {
+    "default": dict(define="CfgDefault", ports=4, reducers=8, lanes=16, reads=256, jobs=4),
+    "reduced": dict(define="CfgReduced", ports=1, reducers=2, lanes=8, reads=256, jobs=4),
+    "smallest": dict(define="CfgSmallest", ports=1, reducers=2, lanes=8, reads=32, jobs=2),
+    "largest": dict(define="CfgLargest", ports=4, reducers=16, lanes=32, reads=256, jobs=8),
+}
+
+POLL_LIMIT = 400000
+
+
+def ring_reg(ring, offset):
+    return 0x100 + 0x40 * ring + offset
+
+
+class Ring:
+    def __init__(self, index, desc_base, desc_size, cpl_base, cpl_size):
+        self.index = index
+        self.desc_base = desc_base
+        self.desc_size = desc_size
+        self.cpl_base = cpl_base
+        self.cpl_size = cpl_size
+        self.tail = 0
+        self.cpl_tail = 0
+        self.cpl_head = 0
+        self.pending = []   # (job, result, desc_index) in completion order
+        self.done = 0
+
+
+class Scenario:
+    def __init__(self, seed, build):
+        self.seed = seed
+        self.build = build
+        self.cfg = BUILDS[build]
+        self.rng = np.random.default_rng(seed)
+        self.mem = m.Memory()
+        self.alloc = m.Allocator()
+        self.prog = []
+        self.segments = [[]]
+        self.rings = {}
+        self.error_ranges = []
+        self.metrics = {}
+        self.max_cycles = 200000
+        self.notes = []
+        self.row_beats = 0
+        self.row_beats_exact = True
+
+    # Program primitives
+    def cmd(self, *words):
+        self.prog.append(" ".join(str(w) if isinstance(w, str) else f"{w:x}" for w in words))
+
+    def write(self, addr, data):
+        self.cmd("W", addr, data)
+
+    def read(self, addr, data, mask=0xFFFFFFFF):
+        self.cmd("R", addr, data, mask)
+
+    def read_error(self, addr):
+        self.cmd("RE", addr)
+
+    def poll(self, addr, data, mask=0xFFFFFFFF, limit=POLL_LIMIT):
+        self.cmd("P", addr, data, mask, limit)
+
+    def delay(self, cycles):
+        self.cmd("D", cycles)
+
+    def memory_timing(self, lat_min=100, lat_max=600, ar_gap=20, r_gap=10, w_gap=20):
+        self.cmd("MEM", lat_min, lat_max, ar_gap, r_gap, w_gap)
+
+    def tready(self, percent):
+        self.cmd("TREADY", percent)
+
+    def slverr(self, lo, hi):
+        self.error_ranges.append((lo, hi))
+        self.cmd("ERR", lo, hi)
+
+    def reset(self, cycles=8):
+        self.cmd("RST", cycles)
+        self.row_beats_exact = False
+        self.rings = {}
+        self.segments.append([])
+        self.cmd("SINK", len(self.segments) - 1)
+
+    # Ring set-up and jobs
+    def job(self, **kw):
+        return m.Job(self.rng, self.alloc, **kw)
+
+    def setup_ring(self, ring, desc_size=16, cpl_size=8, irq=False):
+        desc_base = self.alloc.alloc(m.DESC_BYTES * desc_size, 128)
+        cpl_base = self.alloc.alloc(m.CPL_BYTES * cpl_size, 64)
+        r = Ring(ring, desc_base, desc_size, cpl_base, cpl_size)
+        self.rings[ring] = r
+        self.write(ring_reg(ring, DESC_LO), desc_base & 0xFFFFFFFF)
+        self.write(ring_reg(ring, DESC_HI), desc_base >> 32)
+        self.write(ring_reg(ring, DESC_SIZE), desc_size)
+        self.write(ring_reg(ring, CPL_LO), cpl_base & 0xFFFFFFFF)
+        self.write(ring_reg(ring, CPL_HI), cpl_base >> 32)
+        self.write(ring_reg(ring, CPL_SIZE), cpl_size)
+        self.write(ring_reg(ring, CTRL), 0x1 | (0x4 if irq else 0))
+        return r
+
+    def submit(self, ring, jobs, doorbell=True):
+        """Place jobs in the ring's next slots; their results join the expected stream."""
+        r = self.rings[ring]
+        seg = self.segments[-1]
+        out = []
+        for job in jobs:
+            slot = r.tail
+            self.mem.write(r.desc_base + m.DESC_BYTES * slot, job.descriptor())
+            job.place(self.mem)
+            result = m.evaluate(job, self.mem, self.error_ranges)
+            if result.status == m.ST_OK:
+                self.row_beats += m.row_beats(job)
+            elif result.status != m.ST_DESC:
+                self.row_beats_exact = False
+            seg.append(("J", ring))
+            for beat in m.stream_beats(job, result, ring):
+                seg.append(("B", ring) + beat)
+            r.pending.append((job, result, slot))
+            r.tail = (r.tail + 1) % r.desc_size
+            out.append(result)
+        if doorbell:
+            self.doorbell(ring)
+        return out
+
+    def doorbell(self, ring):
+        self.write(ring_reg(ring, DESC_TAIL), self.rings[ring].tail)
+
+    def expect_records(self, ring, count, free=True):
+        """Wait for count more records, compare them, then free them."""
+        r = self.rings[ring]
+        target = (r.cpl_tail + count) % r.cpl_size
+        self.poll(ring_reg(ring, CPL_TAIL), target)
+        for _ in range(count):
+            job, result, slot = r.pending.pop(0)
+            rec = m.completion_record(result, slot)
+            self.cmd("M", r.cpl_base + m.CPL_BYTES * r.cpl_tail, int.from_bytes(rec, "little"))
+            r.cpl_tail = (r.cpl_tail + 1) % r.cpl_size
+            r.done += 1
+        if free:
+            self.free_records(ring)
+
+    def free_records(self, ring):
+        r = self.rings[ring]
+        r.cpl_head = r.cpl_tail
+        self.write(ring_reg(ring, CPL_HEAD), r.cpl_head)
+
+    def check_stream_done(self):
+        self.cmd("SINKDONE")
+
+    def check_ids(self):
+        cfg = self.cfg
+        self.read(REG_ID, 0x4355534C)
+        self.read(REG_VERSION, 0x00010000)
+        build0 = (cfg["jobs"] << 24) | (cfg["lanes"] << 16) | (cfg["reducers"] << 8) | cfg["ports"]
+        self.read(REG_BUILD0, build0)
+        self.read(REG_BUILD1, cfg["reads"], 0x1FFFF)
+
+    # Output files
+    def finish(self, workdir):
+        self.cmd("END")
+        if self.row_beats_exact:
+            self.metrics["row_beats"] = dict(label="row beats read", op="==", limit=self.row_beats)
+        os.makedirs(workdir, exist_ok=True)
+        self.mem.dump(os.path.join(workdir, "mem.hex"))
+        with open(os.path.join(workdir, "program.txt"), "w") as f:
+            f.write("\n".join(self.prog) + "\n")
+        with open(os.path.join(workdir, "expect.txt"), "w") as f:
+            for n, seg in enumerate(self.segments):
+                f.write(f"S {n:x}\n")
+                for item in seg:
+                    if item[0] == "J":
+                        f.write(f"J {item[1]:x}\n")
+                    else:
+                        _, ring, data, keep, last, user = item
+                        f.write(f"B {ring:x} {data:0128x} {keep:016x} {last:x} {user:09x}\n")
+        with open(os.path.join(workdir, "meta.json"), "w") as f:
+            json.dump(dict(metrics=self.metrics, max_cycles=self.max_cycles, notes=self.notes), f)
+
+
+# Helpers shared by the test cases
+
+def random_bags(rng, count, lo, hi, rows, pad=None, pad_frac=0.0):
+    bags = []
+    for _ in range(count):
+        n = int(rng.integers(lo, hi + 1))
+        bag = [int(x) for x in rng.integers(0, rows, n)]
+        if pad is not None and pad_frac > 0:
+            bag = [pad if rng.random() < pad_frac else i for i in bag]
+        bags.append(bag)
+    return bags
+
+
+def busy_memory(s, tready=60):
+    """Out-of-order memory with 100 to 600 cycles and ready gaps on every channel."""
+    s.memory_timing(100, 600, ar_gap=20, r_gap=10, w_gap=20)
+    s.tready(tready)
+
+
+def run_jobs(s, jobs, ring=0, ids=True):
+    """One ring, every job queued at once, every record and beat checked."""
+    if ids:
+        s.check_ids()
+    s.setup_ring(ring, desc_size=len(jobs) + 1, cpl_size=len(jobs) + 1)
+    s.submit(ring, jobs)
+    s.expect_records(ring, len(jobs))
+    s.check_stream_done()

@@ -1,0 +1,519 @@
+# Curassow-SLS reference model
+
+import math
+import struct
+
+import ml_dtypes
+import numpy as np
+
+F32 = np.float32
+QNAN32 = 0x7FC00000
+QNAN16 = 0x7E00
+QNANBF16 = 0x7FC0
+
+ROW_FP32, ROW_FP16, ROW_BF16, ROW_INT8, ROW_INT4 = range(5)
+POOL_SUM, POOL_WEIGHTED, POOL_MEAN, POOL_MAX = range(4)
+OUT_FP32, OUT_BF16, OUT_FP16 = range(3)
+
+ST_OK = 0x00
+ST_DESC = 0x01
+ST_OFFSET_ORDER = 0x02
+ST_BAG_TOO_LONG = 0x03
+ST_OUT_OF_RANGE = 0x04
+ST_READ_ERROR = 0x05
+ST_ABORTED = 0x06
+
+MAX_BAG = 1 << 24
+DESC_BYTES = 128
+CPL_BYTES = 16
+LINE = 64
+
+
+# Float32 helpers on uint32 bit patterns
+
+def as_f32(bits):
+    return np.asarray(bits, dtype=np.uint32).view(F32)
+
+
+def as_bits(values):
+    return np.asarray(values, dtype=F32).view(np.uint32)
+
+
+def canon(values):
+    out = np.array(values, dtype=F32, copy=True)
+    out[np.isnan(out)] = as_f32(np.uint32(QNAN32))
+    return out
+
+
+def f32_add(a, b):
+    with np.errstate(all="ignore"):
+        return canon(a + b)
+
+
+def f32_mul(a, b):
+    with np.errstate(all="ignore"):
+        return canon(a * b)
+
+
+def f32_max(a, b):
+    """IEEE 754-2019 maximum: NaN wins, +0 above -0."""
+    with np.errstate(all="ignore"):
+        out = np.where(a > b, a, b).astype(F32)
+        both_zero = (a == 0) & (b == 0)
+        neg = np.signbit(a) & np.signbit(b)
+        out = np.where(both_zero, np.where(neg, F32(-0.0), F32(0.0)), out).astype(F32)
+        out[np.isnan(a) | np.isnan(b)] = as_f32(np.uint32(QNAN32))
+    return out
+
+
+def reciprocal(n):
+    with np.errstate(all="ignore"):
+        return F32(1.0) / F32(n)
+
+
+# Sparse byte memory
+
+class Memory:
+    def __init__(self):
+        self.lines = {}
+
+    def write(self, addr, data):
+        data = bytes(data)
+        pos = 0
+        while pos < len(data):
+            line = (addr + pos) & ~(LINE - 1)
+            start = (addr + pos) - line
+            take = min(LINE - start, len(data) - pos)
+            buf = self.lines.setdefault(line, bytearray(LINE))
+            buf[start:start + take] = data[pos:pos + take]
+            pos += take
+
+    def read(self, addr, length):
+        out = bytearray()
+        pos = 0
+        while pos < length:
+            line = (addr + pos) & ~(LINE - 1)
+            start = (addr + pos) - line
+            take = min(LINE - start, length - pos)
+            buf = self.lines.get(line, bytes(LINE))
+            out += buf[start:start + take]
+            pos += take
+        return bytes(out)
+
+    def dump(self, path):
+        with open(path, "w") as f:
+            for line in sorted(self.lines):
+                value = int.from_bytes(self.lines[line], "little")
+                f.write(f"{line:016x} {value:0128x}\n")
+
+
+class Allocator:
+    """Bump allocator for test buffers, with an optional odd start offset."""
+
+    def __init__(self, base=0x1000_0000):
+        self.next = base
+
+    def alloc(self, size, align=64, skew=0):
+        addr = (self.next + align - 1) // align * align + skew
+        self.next = addr + size + 256
+        return addr
+
+
+# Row formats
+
+def row_bytes(fmt, dim):
+    if fmt == ROW_FP32:
+        return 4 * dim
+    if fmt in (ROW_FP16, ROW_BF16):
+        return 2 * dim
+    if fmt == ROW_INT8:
+        return dim + 4
+    return (dim + 1) // 2 + 4
+
+
+def encode_row(fmt, values, rng):
+    """Bytes of one row from float values (quantized formats draw random codes)."""
+    dim = len(values)
+    if fmt == ROW_FP32:
+        return np.asarray(values, dtype=F32).tobytes()
+    if fmt == ROW_FP16:
+        return np.asarray(values, dtype=np.float16).tobytes()
+    if fmt == ROW_BF16:
+        return np.asarray(values, dtype=ml_dtypes.bfloat16).tobytes()
+    scale = np.float16(rng.uniform(-0.05, 0.05))
+    bias = np.float16(rng.uniform(-1.0, 1.0))
+    tail = np.array([scale, bias], dtype=np.float16).tobytes()
+    if fmt == ROW_INT8:
+        return rng.integers(0, 256, dim, dtype=np.uint8).tobytes() + tail
+    codes = rng.integers(0, 256, (dim + 1) // 2, dtype=np.uint8)
+    if dim % 2:
+        codes[-1] &= 0x0F
+    return codes.tobytes() + tail
+
+
+def decode_row(fmt, raw, dim):
+    """Widen or dequantize one row into float32, NaNs canonical."""
+    if fmt == ROW_FP32:
+        return canon(np.frombuffer(raw, dtype=F32, count=dim))
+    if fmt == ROW_FP16:
+        return canon(np.frombuffer(raw, dtype=np.float16, count=dim).astype(F32))
+    if fmt == ROW_BF16:
+        return canon(np.frombuffer(raw, dtype=ml_dtypes.bfloat16, count=dim).astype(F32))
+    if fmt == ROW_INT8:
+        codes = np.frombuffer(raw, dtype=np.uint8, count=dim).astype(F32)
+        tail = raw[dim:dim + 4]
+    else:
+        packed = np.frombuffer(raw, dtype=np.uint8, count=(dim + 1) // 2)
+        codes = np.empty(2 * len(packed), dtype=np.uint8)
+        codes[0::2] = packed & 0x0F
+        codes[1::2] = packed >> 4
+        codes = codes[:dim].astype(F32)
+        tail = raw[(dim + 1) // 2:(dim + 1) // 2 + 4]
+    scale, bias = np.frombuffer(tail, dtype=np.float16).astype(F32)
+    return f32_add(f32_mul(np.full(dim, scale, F32), codes), np.full(dim, bias, F32))
+
+
+# Output formats
+
+def encode_output(fmt, values):
+    values = canon(values)
+    if fmt == OUT_FP32:
+        return values.tobytes()
+    if fmt == OUT_FP16:
+        with np.errstate(all="ignore"):
+            half = values.astype(np.float16).view(np.uint16).copy()
+        half[np.isnan(values)] = QNAN16
+        return half.tobytes()
+    brain = values.astype(ml_dtypes.bfloat16).view(np.uint16).copy()
+    brain[np.isnan(values)] = QNANBF16
+    return brain.tobytes()
+
+
+def out_elem_bytes(fmt):
+    return 4 if fmt == OUT_FP32 else 2
+
+
+# Pooling in the fixed order
+
+def chunk_partial(rows, combine):
+    """Rows in index order: the first is loaded, the rest added in turn."""
+    acc = None
+    for row in rows:
+        acc = row.copy() if acc is None else combine(acc, row)
+    return acc
+
+
+def tree_combine(partials, combine):
+    """Pairwise, level by level in chunk order; an odd node is carried up."""
+    level = list(partials)
+    if not level:
+        return None
+    while len(level) > 1:
+        nxt = []
+        for i in range(0, len(level) - 1, 2):
+            left, right = level[i], level[i + 1]
+            if left is None:
+                nxt.append(right)
+            elif right is None:
+                nxt.append(left)
+            else:
+                nxt.append(combine(left, right))
+        if len(level) % 2:
+            nxt.append(level[-1])
+        level = nxt
+    return level[0]
+
+
+def stack_combine(partials, combine):
+    """The merge unit's stack scheme, used to cross-check tree_combine."""
+    stack = []
+    for part in partials:
+        stack.append([0, part])
+        while len(stack) >= 2 and stack[-1][0] == stack[-2][0]:
+            right = stack.pop()
+            left = stack.pop()
+            stack.append([left[0] + 1, _join(left[1], right[1], combine)])
+    while len(stack) >= 2:
+        right = stack.pop()
+        left = stack.pop()
+        stack.append([left[0] + 1, _join(left[1], right[1], combine)])
+    return stack[0][1] if stack else None
+
+
+def _join(left, right, combine):
+    if left is None:
+        return right
+    if right is None:
+        return left
+    return combine(left, right)
+
+
+def sum_error_ok(terms, result):
+    """Recursive-summation bound against float64: |s - S| <= gamma(n-1) sum|x|."""
+    n = len(terms)
+    if n < 2:
+        return True
+    mat = np.vstack(terms).astype(np.float64)
+    if not np.all(np.isfinite(mat)) or not np.all(np.isfinite(result)):
+        return True
+    exact = mat.sum(axis=0)
+    unit = 2.0 ** -24
+    gamma = (n - 1) * unit / (1 - (n - 1) * unit)
+    bound = gamma * np.abs(mat).sum(axis=0)
+    # Subnormal results carry an absolute error of up to half an ulp of the smallest subnormal per add
+    bound += (n - 1) * 2.0 ** -150
+    return bool(np.all(np.abs(result.astype(np.float64) - exact) <= bound))
+
+
+# Jobs
+
+class Job:
+    """One forward job: table, bags, options, and where everything lives in memory."""
+
+    def __init__(self, rng, alloc, bags, dim, rows=None, row_fmt=ROW_FP32, stride=None,
+                 table_skew=0, pool=POOL_SUM, out_fmt=OUT_FP32, log2_chunk=4,
+                 index64=False, offset64=False, weights=None, pad_index=None,
+                 bounds_abort=False, irq=False, first_offset=0, offsets=None,
+                 values="mixed", desc_override=None, table=None):
+        self.rng = rng
+        self.dim = dim
+        self.row_fmt = row_fmt
+        self.pool = pool
+        self.out_fmt = out_fmt
+        self.log2_chunk = log2_chunk
+        self.index64 = index64
+        self.offset64 = offset64
+        self.pad_en = pad_index is not None
+        self.pad_index = pad_index if pad_index is not None else 0
+        self.bounds_abort = bounds_abort
+        self.irq = irq
+        self.bags = [list(b) for b in bags]
+        self.values = values
+        self.desc_override = desc_override or {}
+        self.weights_en = weights is not None or pool == POOL_WEIGHTED
+
+        # Table: shared with another job, or placed here
+        rbytes = row_bytes(row_fmt, dim)
+        if table is not None:
+            self.rows, self.stride, self.table_base = table
+        else:
+            self.rows = rows if rows is not None else 1024
+            self.stride = stride if stride is not None else rbytes
+            self.table_base = alloc.alloc(self.rows * self.stride + 64, 64, table_skew)
+        self.row_len = rbytes
+
+        # Offsets, indices and weights
+        positions = sum(len(b) for b in self.bags)
+        if offsets is None:
+            offsets = [first_offset]
+            for bag in self.bags:
+                offsets.append(offsets[-1] + len(bag))
+        self.offsets = offsets
+        self.flat = [i for bag in self.bags for i in bag]
+        self.base_pos = first_offset
+        isz = 8 if index64 else 4
+        osz = 8 if offset64 else 4
+        self.offsets_addr = alloc.alloc(osz * len(offsets), 64, osz * int(rng.integers(0, 4)))
+        total_pos = first_offset + positions
+        self.indices_addr = alloc.alloc(isz * max(total_pos, 1), 64, isz * int(rng.integers(0, 4)))
+        if self.weights_en:
+            if weights is None:
+                weights = rng.standard_normal(positions).astype(F32)
+            self.weights = np.asarray(weights, dtype=F32)
+            self.weights_addr = alloc.alloc(4 * max(total_pos, 1), 64, 4 * int(rng.integers(0, 4)))
+        else:
+            self.weights = None
+            self.weights_addr = 0
+
+    def control_word(self):
+        word = self.dim & 0x7FF
+        word |= (self.row_fmt & 7) << 12
+        word |= int(self.offset64) << 16
+        word |= int(self.index64) << 17
+        word |= int(self.weights_en) << 18
+        word |= int(self.pad_en) << 19
+        word |= (self.pool & 3) << 20
+        word |= (self.out_fmt & 3) << 22
+        word |= (self.log2_chunk & 0xF) << 24
+        word |= int(self.bounds_abort) << 28
+        word |= int(self.irq) << 31
+        return word
+
+    def descriptor(self):
+        fields = {
+            "table_base": self.table_base, "row_count": self.rows, "row_stride": self.stride,
+            "control": self.control_word(), "bag_count": len(self.bags),
+            "pad_index": self.pad_index, "offsets_addr": self.offsets_addr,
+            "indices_addr": self.indices_addr, "weights_addr": self.weights_addr,
+        }
+        fields.update(self.desc_override)
+        desc = bytearray(DESC_BYTES)
+        struct.pack_into("<QIII", desc, 0x00, fields["table_base"], fields["row_count"],
+                         fields["row_stride"], fields["control"])
+        struct.pack_into("<I", desc, 0x14, fields["bag_count"])
+        struct.pack_into("<QQQQ", desc, 0x18, fields["pad_index"], fields["offsets_addr"],
+                         fields["indices_addr"], fields["weights_addr"])
+        return bytes(desc)
+
+    def row_values(self):
+        rng = self.rng
+        dim = self.dim
+        if self.values == "small_int":
+            return rng.integers(-8, 9, dim).astype(F32)
+        scale = np.exp2(rng.integers(-12, 13, dim)).astype(F32)
+        return (rng.standard_normal(dim) * scale).astype(F32)
+
+    def place(self, mem, table_rows=None):
+        """Write table rows (those referenced), offsets, indices and weights."""
+        used = {i for i in self.flat if 0 <= i < self.rows}
+        if table_rows is not None:
+            used |= set(table_rows)
+        for i in sorted(used):
+            raw = encode_row(self.row_fmt, self.row_values(), self.rng)
+            mem.write(self.table_base + i * self.stride, raw)
+        fmt_o = "<Q" if self.offset64 else "<I"
+        osz = 8 if self.offset64 else 4
+        for b, off in enumerate(self.offsets):
+            mem.write(self.offsets_addr + osz * b, struct.pack(fmt_o, off & ((1 << 8 * osz) - 1)))
+        isz = 8 if self.index64 else 4
+        data = bytearray()
+        for idx in self.flat:
+            data += (idx & ((1 << 8 * isz) - 1)).to_bytes(isz, "little")
+        mem.write(self.indices_addr + isz * self.base_pos, data)
+        if self.weights_en:
+            mem.write(self.weights_addr + 4 * self.base_pos, self.weights.tobytes())
+
+    def descriptor_error(self):
+        fields = dict(control=self.control_word(), offsets_addr=self.offsets_addr,
+                      indices_addr=self.indices_addr, weights_addr=self.weights_addr)
+        fields.update(self.desc_override)
+        ctl = fields["control"]
+        dim = ctl & 0x7FF
+        row_fmt = (ctl >> 12) & 7
+        pool = (ctl >> 20) & 3
+        out_fmt = (ctl >> 22) & 3
+        log2c = (ctl >> 24) & 0xF
+        op = (ctl >> 29) & 3
+        weights_en = (ctl >> 18) & 1
+        osz = 8 if (ctl >> 16) & 1 else 4
+        isz = 8 if (ctl >> 17) & 1 else 4
+        bad = dim == 0 or dim > 1024
+        bad |= log2c < 4 or log2c > 12
+        bad |= row_fmt > 4
+        bad |= pool == POOL_WEIGHTED and not weights_en
+        bad |= out_fmt == 3
+        bad |= op != 0
+        bad |= fields["offsets_addr"] % osz != 0
+        bad |= fields["indices_addr"] % isz != 0
+        bad |= bool(weights_en) and fields["weights_addr"] % 4 != 0
+        return bad
+
+
+class Result:
+    def __init__(self, status, bags, error_bag=0, error_pos=0):
+        self.status = status
+        self.bags = bags            # list of (values, zeroed) for emitted bags
+        self.error_bag = error_bag
+        self.error_pos = error_pos
+
+    @property
+    def zeroed(self):
+        return any(z for _, z in self.bags)
+
+
+def evaluate(job, mem, error_ranges=(), check_bound=True):
+    """Expected pooled rows and status of one job from the memory image."""
+    if job.descriptor_error():
+        return Result(ST_DESC, [])
+    combine = f32_max if job.pool == POOL_MAX else f32_add
+    chunk = 1 << job.log2_chunk
+    out = []
+    for b in range(len(job.bags)):
+        start, end = job.offsets[b], job.offsets[b + 1]
+        if end < start:
+            return Result(ST_OFFSET_ORDER, out, b, 0)
+        if end - start > MAX_BAG:
+            return Result(ST_BAG_TOO_LONG, out, b, 0)
+
+        # Rows of the bag in index order, None for padding
+        rows = []
+        zeroed = False
+        count = 0
+        for p in range(end - start):
+            pos = start + p
+            idx = job.flat[pos - job.base_pos]
+            if job.pad_en and idx == job.pad_index:
+                rows.append(None)
+                continue
+            count += 1
+            if idx >= job.rows:
+                if job.bounds_abort:
+                    return Result(ST_OUT_OF_RANGE, out, b, p)
+                rows.append(np.zeros(job.dim, F32))
+                zeroed = True
+                continue
+            addr = job.table_base + idx * job.stride
+            if _hits(addr, job.row_len, error_ranges):
+                return Result(ST_READ_ERROR, out, b, p)
+            row = decode_row(job.row_fmt, mem.read(addr, job.row_len), job.dim)
+            if job.pool == POOL_WEIGHTED:
+                row = f32_mul(np.full(job.dim, job.weights[pos - job.base_pos], F32), row)
+            rows.append(row)
+
+        # Chunks in index order, then the pairwise tree
+        partials = []
+        for c in range(0, len(rows), chunk):
+            partials.append(chunk_partial([r for r in rows[c:c + chunk] if r is not None], combine))
+        pooled = tree_combine(partials, combine)
+        if pooled is None:
+            pooled = np.zeros(job.dim, F32)
+        elif check_bound and job.pool != POOL_MAX:
+            terms = [r for r in rows if r is not None]
+            if not sum_error_ok(terms, pooled):
+                raise AssertionError(f"bag {b}: sum outside the recursive-summation bound")
+        if job.pool == POOL_MEAN and count:
+            pooled = f32_mul(pooled, np.full(job.dim, reciprocal(count), F32))
+        out.append((pooled, zeroed))
+    return Result(ST_OK, out)
+
+
+def _hits(addr, length, ranges):
+    first = addr & ~(LINE - 1)
+    last = (addr + length - 1) | (LINE - 1)
+    return any(first <= hi and lo <= last for lo, hi in ranges)
+
+
+def stream_beats(job, result, ring):
+    """Output beats: (tdata int, tkeep int, tlast, tuser int)."""
+    beats = []
+    elem = out_elem_bytes(job.out_fmt)
+    total = job.dim * elem
+    nbeats = (total + 63) // 64
+    for bag, (values, zeroed) in enumerate(result.bags):
+        raw = encode_output(job.out_fmt, values)
+        for k in range(nbeats):
+            piece = raw[64 * k:64 * k + 64]
+            keep = (1 << len(piece)) - 1
+            data = int.from_bytes(piece, "little")
+            user = (ring << 33) | (int(zeroed) << 32) | bag
+            beats.append((data, keep, int(k == nbeats - 1), user))
+    return beats
+
+
+def completion_record(result, desc_index):
+    word0 = (result.status & 0xFF) | (int(result.zeroed) << 8) | ((desc_index & 0xFFFF) << 16)
+    return struct.pack("<IIII", word0, len(result.bags), result.error_bag, result.error_pos)
+
+
+def row_beats(job):
+    """Row-port beats the job reads (non-padding, in-range rows)."""
+    total = 0
+    for idx in job.flat:
+        if job.pad_en and idx == job.pad_index:
+            continue
+        if idx >= job.rows:
+            continue
+        addr = job.table_base + idx * job.stride
+        first = addr & ~(LINE - 1)
+        total += (addr + job.row_len - first + LINE - 1) // LINE
+    return total

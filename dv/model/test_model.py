@@ -1,0 +1,201 @@
+#!/usr/bin/env python3
+"""Checks of the reference model against SoftFloat and a scalar float32 loop."""
+
+import struct
+import sys
+
+import numpy as np
+import softfloatpy as sf
+
+import sls_model as m
+
+failures = 0
+
+
+def check(cond, msg):
+    global failures
+    if not cond:
+        failures += 1
+        print(f"FAIL: {msg}")
+
+
+def sf32(bits):
+    return sf.Float32.from_bytes(int(bits).to_bytes(4, "big"))
+
+
+def bits_of(value):
+    raw = int.from_bytes(value.to_bytes(), "big")
+    # Canonical NaN, as every unit of the engine produces
+    if (raw & 0x7F800000) == 0x7F800000 and (raw & 0x7FFFFF):
+        return m.QNAN32
+    return raw
+
+
+def soft_add(a, b):
+    return bits_of(sf.f32_add(sf32(a), sf32(b)))
+
+
+def soft_tree(nodes):
+    """Recursive definition: each level pairs neighbours, an odd last node moves up."""
+    if len(nodes) == 1:
+        return nodes[0]
+    nxt = []
+    for i in range(0, len(nodes) - 1, 2):
+        left, right = nodes[i], nodes[i + 1]
+        if left is None or right is None:
+            nxt.append(right if left is None else left)
+        else:
+            nxt.append([soft_add(x, y) for x, y in zip(left, right)])
+    if len(nodes) % 2:
+        nxt.append(nodes[-1])
+    return soft_tree(nxt)
+
+
+def random_bits(rng, n):
+    kind = rng.integers(0, 10, n)
+    out = (rng.standard_normal(n) * np.exp2(rng.integers(-30, 30, n))).astype(np.float32).view(np.uint32)
+    out = out.copy()
+    out[kind == 0] = rng.integers(0, 0x800000, int((kind == 0).sum()))            # subnormal
+    out[kind == 1] |= 0x80000000
+    sel = kind == 2
+    out[sel] = (out[sel] & 0x807FFFFF) | (0x7E << 23)                             # near overflow
+    return out.astype(np.uint32)
+
+
+def test_order(rng):
+    for trial in range(60):
+        dim = int(rng.integers(1, 6))
+        chunk = int(rng.choice([1, 2, 4, 16]))
+        nrows = int(rng.integers(1, 80))
+        rows = [random_bits(rng, dim) for _ in range(nrows)]
+        if trial % 5 == 0:
+            rows[int(rng.integers(0, nrows))][0] = 0x7F800000
+        empty = [rng.random() < 0.2 for _ in range(nrows)]
+
+        # Scalar reference with SoftFloat
+        soft_parts = []
+        for c in range(0, nrows, chunk):
+            acc = None
+            for r in range(c, min(c + chunk, nrows)):
+                if empty[r]:
+                    continue
+                vals = [bits_of(sf32(x)) for x in rows[r]]
+                acc = vals if acc is None else [soft_add(a, b) for a, b in zip(acc, vals)]
+            soft_parts.append(acc)
+        expect = soft_tree(soft_parts)
+
+        # Model
+        parts = []
+        for c in range(0, nrows, chunk):
+            sel = [m.canon(m.as_f32(rows[r])) for r in range(c, min(c + chunk, nrows)) if not empty[r]]
+            parts.append(m.chunk_partial(sel, m.f32_add))
+        got = m.tree_combine(parts, m.f32_add)
+        stacked = m.stack_combine(parts, m.f32_add)
+        if expect is None:
+            check(got is None and stacked is None, f"trial {trial}: empty bag")
+            continue
+        got_bits = [int(x) for x in m.as_bits(got)]
+        check(got_bits == expect, f"trial {trial}: tree sum {got_bits} != SoftFloat {expect}")
+        check([int(x) for x in m.as_bits(stacked)] == expect, f"trial {trial}: stack scheme differs")
+
+
+def test_bound(rng):
+    for _ in range(20):
+        n = int(rng.integers(2, 3000))
+        terms = [m.as_f32(random_bits(rng, 8) & 0xBFFFFFFF) for _ in range(n)]
+        parts = [m.chunk_partial(terms[c:c + 16], m.f32_add) for c in range(0, n, 16)]
+        check(m.sum_error_ok(terms, m.tree_combine(parts, m.f32_add)), "error bound")
+    # A sum that ignores a term must fail the bound
+    terms = [np.full(1, 1.0, np.float32), np.full(1, 2.0 ** -10, np.float32)]
+    check(not m.sum_error_ok(terms, np.full(1, 1.0, np.float32)), "bound check cannot fail")
+
+
+def test_max():
+    a = m.as_f32(np.array([0x80000000, 0x00000000, 0x7FC00001, 0x3F800000, 0xFF800000], np.uint32))
+    b = m.as_f32(np.array([0x00000000, 0x80000000, 0x3F800000, 0xFF800001, 0xFF800000], np.uint32))
+    got = [int(x) for x in m.as_bits(m.f32_max(a, b))]
+    check(got == [0, 0, m.QNAN32, m.QNAN32, 0xFF800000], f"max semantics {list(map(hex, got))}")
+
+
+def test_output(rng):
+    bits = random_bits(rng, 4000)
+    bits[:4] = [0x7F800001, 0xFFC00000, 0x477FF000, 0x477FEFFF]
+    vals = m.as_f32(bits)
+    half = np.frombuffer(m.encode_output(m.OUT_FP16, vals), np.uint16)
+    brain = np.frombuffer(m.encode_output(m.OUT_BF16, vals), np.uint16)
+    for i, b in enumerate(bits):
+        x = sf32(b)
+        h = int.from_bytes(sf.f32_to_f16(x).to_bytes(), "big")
+        g = int.from_bytes(sf.f32_to_bf16(x).to_bytes(), "big")
+        if (h & 0x7C00) == 0x7C00 and (h & 0x3FF):
+            h = m.QNAN16
+        if (g & 0x7F80) == 0x7F80 and (g & 0x7F):
+            g = m.QNANBF16
+        check(int(half[i]) == h, f"FP16 of {b:08x}: {int(half[i]):04x} != {h:04x}")
+        check(int(brain[i]) == g, f"BF16 of {b:08x}: {int(brain[i]):04x} != {g:04x}")
+
+
+def test_dequant(rng):
+    for fmt in (m.ROW_INT8, m.ROW_INT4):
+        raw = m.encode_row(fmt, np.zeros(7, np.float32), rng)
+        got = m.decode_row(fmt, raw, 7)
+        scale, bias = np.frombuffer(raw[-4:], np.float16)
+        for k in range(7):
+            q = raw[k] if fmt == m.ROW_INT8 else (raw[k // 2] >> (4 * (k % 2))) & 0xF
+            s = bits_of(sf.f32_mul(sf.Float32.from_f16(sf.Float16.from_bytes(scale.tobytes()[::-1])),
+                                   sf.Float32.from_float(float(q))))
+            x = soft_add(s, bits_of(sf.Float32.from_f16(sf.Float16.from_bytes(bias.tobytes()[::-1]))))
+            check(int(m.as_bits(got[k:k + 1])[0]) == x, f"dequant format {fmt} element {k}")
+
+
+def test_layout(rng):
+    alloc = m.Allocator()
+    job = m.Job(rng, alloc, bags=[[1, 2], [], [3]], dim=1023, rows=9, stride=4093, table_skew=1,
+                pad_index=7, log2_chunk=5, index64=True, out_fmt=m.OUT_FP16)
+    desc = job.descriptor()
+    check(struct.unpack_from("<Q", desc, 0)[0] == job.table_base, "descriptor table base")
+    ctl = struct.unpack_from("<I", desc, 0x10)[0]
+    check(ctl & 0x7FF == 1023 and (ctl >> 24) & 0xF == 5 and (ctl >> 17) & 1 and (ctl >> 19) & 1
+          and (ctl >> 22) & 3 == m.OUT_FP16, "descriptor control word")
+    check(struct.unpack_from("<I", desc, 0x14)[0] == 3, "descriptor bag count")
+    mem = m.Memory()
+    job.place(mem)
+    res = m.evaluate(job, mem)
+    beats = m.stream_beats(job, res, 2)
+    check(len(beats) == 3 * 32, "beats per bag of 1,023 FP16 values")
+    check(beats[31][1] == (1 << 62) - 1 and beats[31][2] == 1, "last beat keep and TLAST")
+    check(beats[32][3] == (2 << 33) | 1, "TUSER ring and bag")
+    rec = m.completion_record(res, 5)
+    check(rec == struct.pack("<IIII", 5 << 16, 3, 0, 0), "completion record")
+
+
+def test_errors(rng):
+    alloc = m.Allocator()
+    mem = m.Memory()
+    job = m.Job(rng, alloc, bags=[[1], [2, 3], [1, 50, 60], [70]], dim=4, rows=40, bounds_abort=True)
+    job.place(mem)
+    res = m.evaluate(job, mem)
+    check(res.status == m.ST_OUT_OF_RANGE and len(res.bags) == 2 and res.error_bag == 2
+          and res.error_pos == 1, "abort at the first out-of-range index")
+    job = m.Job(rng, alloc, bags=[[1], [50], [2]], dim=4, rows=40)
+    job.place(mem)
+    res = m.evaluate(job, mem)
+    check(res.status == m.ST_OK and res.bags[1][1] and not res.bags[0][1]
+          and not res.bags[1][0].any() and res.zeroed, "zero policy")
+
+
+def main():
+    rng = np.random.default_rng(7)
+    for name, fn in [("summation order", lambda: test_order(rng)), ("error bound", lambda: test_bound(rng)),
+                     ("max", test_max), ("output rounding", lambda: test_output(rng)),
+                     ("dequantization", lambda: test_dequant(rng)), ("layout", lambda: test_layout(rng)),
+                     ("errors", lambda: test_errors(rng))]:
+        before = failures
+        fn()
+        print(f"{'PASS' if failures == before else 'FAIL'} model {name}")
+    print(f"model checks: {failures} failures")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,4 @@
+dv/tb/tb_mem_pkg.sv
+dv/tb/tb_axi_mem.sv
+dv/tb/tb_axis_sink.sv
+dv/tb/tb_top.sv

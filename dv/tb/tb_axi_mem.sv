@@ -1,0 +1,287 @@
+// AXI4 memory model
+
+module tb_axi_mem #(
+    parameter int unsigned IdW      = 8,
+    parameter int unsigned DataW    = 512,
+    parameter bit          RowPort  = 1'b1,
+    parameter bit          HasWrite = 1'b0,
+    parameter string       Name     = "mem"
+) (
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               ar_valid_i,
+    output logic               ar_ready_o,
+    input  logic [    IdW-1:0] ar_id_i,
+    input  logic [       63:0] ar_addr_i,
+    input  logic [        7:0] ar_len_i,
+    input  logic [        2:0] ar_size_i,
+    input  logic [        1:0] ar_burst_i,
+    output logic               r_valid_o,
+    output logic [    IdW-1:0] r_id_o,
+    output logic [  DataW-1:0] r_data_o,
+    output logic [        1:0] r_resp_o,
+    output logic               r_last_o,
+    input  logic               r_ready_i,
+    input  logic               aw_valid_i,
+    output logic               aw_ready_o,
+    input  logic [    IdW-1:0] aw_id_i,
+    input  logic [       63:0] aw_addr_i,
+    input  logic [        7:0] aw_len_i,
+    input  logic [        2:0] aw_size_i,
+    input  logic [        1:0] aw_burst_i,
+    input  logic               w_valid_i,
+    output logic               w_ready_o,
+    input  logic [  DataW-1:0] w_data_i,
+    input  logic [DataW/8-1:0] w_strb_i,
+    input  logic               w_last_i,
+    output logic               b_valid_o,
+    output logic [    IdW-1:0] b_id_o,
+    output logic [        1:0] b_resp_o,
+    input  logic               b_ready_i
+);
+  import tb_mem_pkg::*;
+
+  localparam int unsigned BusBytes = DataW / 8;
+  localparam int unsigned BusSize = $clog2(BusBytes);
+  localparam int unsigned ReleaseCycles = 16;
+  localparam logic [1:0] AxiBurstIncr = 2'b01;
+
+  typedef struct {
+    int unsigned    tag;
+    logic [IdW-1:0] id;
+    addr_t          addr;
+    int unsigned    len;
+    int unsigned    beat;
+    longint         due;
+  } burst_t;
+
+  typedef struct {
+    logic [IdW-1:0] id;
+    addr_t          addr;
+    int unsigned    len;
+  } wr_t;
+
+  typedef struct {
+    logic [DataW-1:0]    data;
+    logic [BusBytes-1:0] strb;
+    logic                last;
+  } wbeat_t;
+
+  typedef struct {
+    logic [IdW-1:0] id;
+    logic [1:0]     resp;
+    longint         due;
+  } bresp_t;
+
+  burst_t      reads        [     $];
+  wr_t         writes       [     $];
+  wbeat_t      wbeats       [     $];
+  bresp_t      bresps       [     $];
+  longint      cycle = 0;
+  int unsigned next_tag = 0;
+  int unsigned cur_tag = 0;
+  int unsigned since_reset;
+  bit          seen         [1<<IdW];
+
+  // Beat address of an INCR burst
+  function automatic addr_t beat_addr(addr_t addr, int unsigned beat);
+    if (beat == 0) return addr;
+    return (addr & ~addr_t'(BusBytes - 1)) + addr_t'(beat * BusBytes);
+  endfunction
+
+  function automatic logic [DataW-1:0] bus_data(addr_t addr);
+    line_t line;
+    line = read_line(addr);
+    if (DataW == LineBytes * 8) return line[DataW-1:0];
+    return line[8*((addr%LineBytes)&~(BusBytes-1))+:DataW];
+  endfunction
+
+  function automatic void check_burst(string kind, addr_t addr, int unsigned len, int unsigned size,
+                                      int unsigned burst);
+    addr_t aligned;
+    if (size != BusSize)
+      fail($sformatf("%s %s: size %0d, expected %0d", Name, kind, size, BusSize));
+    if (burst != AxiBurstIncr)
+      fail($sformatf("%s %s: burst type %0d is not INCR", Name, kind, burst));
+    aligned = addr & ~addr_t'(BusBytes - 1);
+    if ((aligned % 4096) + (len + 1) * BusBytes > 4096)
+      fail($sformatf("%s %s: burst at %h of %0d beats crosses 4 KB", Name, kind, addr, len + 1));
+    if (RowPort && len > 63)
+      fail($sformatf("%s %s: length %0d over 64 beats", Name, kind, len + 1));
+    if (addr % BusBytes != 0)
+      fail($sformatf("%s %s: address %h not aligned to the bus", Name, kind, addr));
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads.delete();
+      writes.delete();
+      wbeats.delete();
+      bresps.delete();
+      ar_ready_o  <= 1'b0;
+      r_valid_o   <= 1'b0;
+      aw_ready_o  <= 1'b0;
+      w_ready_o   <= 1'b0;
+      b_valid_o   <= 1'b0;
+      since_reset <= 0;
+    end else begin
+      cycle = cycle + 1;
+      if (since_reset < ReleaseCycles) since_reset <= since_reset + 1;
+
+      // Ready outside reset
+      if (RowPort && since_reset >= ReleaseCycles && !r_ready_i)
+        fail($sformatf("%s: RREADY low", Name));
+
+      // Accept a read
+      if (ar_valid_i && ar_ready_o) begin
+        burst_t b;
+        check_burst("AR", ar_addr_i, ar_len_i, ar_size_i, ar_burst_i);
+        if (RowPort) begin
+          foreach (reads[i]) begin
+            if (reads[i].id == ar_id_i)
+              fail($sformatf("%s AR: ID %0d reused while outstanding", Name, ar_id_i));
+          end
+        end
+        b.tag  = next_tag;
+        b.id   = ar_id_i;
+        b.addr = ar_addr_i;
+        b.len  = ar_len_i;
+        b.beat = 0;
+        b.due  = cycle + latency();
+        if (read_order == 1) b.due = (b.due | 127) + 1;
+        next_tag++;
+        reads.push_back(b);
+      end
+      ar_ready_o <= !gap(ar_gap);
+
+      // Retire the beat on the bus
+      if (r_valid_o && r_ready_i) begin
+        foreach (reads[i]) begin
+          if (reads[i].tag == cur_tag) begin
+            reads[i].beat++;
+            if (reads[i].beat > reads[i].len) reads.delete(i);
+            break;
+          end
+        end
+      end
+
+      // Pick the next beat among the oldest burst of each ID
+      if (!r_valid_o || r_ready_i) begin
+        int unsigned pick[$];
+        pick.delete();
+        foreach (seen[i]) seen[i] = 1'b0;
+        foreach (reads[i]) begin
+          if (!seen[reads[i].id] && reads[i].due <= cycle) pick.push_back(i);
+          seen[reads[i].id] = 1'b1;
+        end
+        if (read_order == 1) begin
+          int unsigned even[$];
+          even.delete();
+          foreach (pick[j]) if (reads[pick[j]].tag % 2 == 0) even.push_back(pick[j]);
+          if (even.size() != 0) pick = even;
+        end
+        if (pick.size() != 0 && !gap(r_gap)) begin
+          int unsigned k;
+          addr_t a;
+          k = pick[$urandom_range(pick.size()-1, 0)];
+          a = beat_addr(reads[k].addr, reads[k].beat);
+          cur_tag <= reads[k].tag;
+          r_valid_o <= 1'b1;
+          r_id_o <= reads[k].id;
+          r_data_o <= bus_data(a);
+          r_resp_o <= is_error(a & ~addr_t'(BusBytes - 1), BusBytes) ? 2'b10 : 2'b00;
+          r_last_o <= reads[k].beat == reads[k].len;
+        end else begin
+          r_valid_o <= 1'b0;
+        end
+      end
+
+      // Write channel
+      if (HasWrite) begin
+        if (aw_valid_i && aw_ready_o) begin
+          wr_t w;
+          check_burst("AW", aw_addr_i, aw_len_i, aw_size_i, aw_burst_i);
+          w.id   = aw_id_i;
+          w.addr = aw_addr_i;
+          w.len  = aw_len_i;
+          writes.push_back(w);
+        end
+        if (w_valid_i && w_ready_o) begin
+          wbeat_t wb;
+          wb.data = w_data_i;
+          wb.strb = w_strb_i;
+          wb.last = w_last_i;
+          wbeats.push_back(wb);
+        end
+        aw_ready_o <= !gap(w_gap);
+        w_ready_o  <= !gap(w_gap);
+
+        // Apply a complete write
+        if (writes.size() != 0 && wbeats.size() > writes[0].len) begin
+          bresp_t br;
+          bit err;
+          err = 1'b0;
+          for (int unsigned k = 0; k <= writes[0].len; k++) begin
+            addr_t a;
+            a = beat_addr(writes[0].addr, k) & ~addr_t'(BusBytes - 1);
+            if (wbeats[0].last != (k == writes[0].len))
+              fail($sformatf("%s W: WLAST wrong on beat %0d of %0d", Name, k, writes[0].len + 1));
+            if (is_error(a, BusBytes)) err = 1'b1;
+            else begin
+              for (int unsigned j = 0; j < BusBytes; j++) begin
+                if (wbeats[0].strb[j]) write_byte(a + j, wbeats[0].data[8*j+:8]);
+              end
+            end
+            void'(wbeats.pop_front());
+          end
+          br.id   = writes[0].id;
+          br.resp = err ? 2'b10 : 2'b00;
+          br.due  = cycle + $urandom_range(20, 1);
+          bresps.push_back(br);
+          void'(writes.pop_front());
+        end
+
+        // Write response
+        if (!b_valid_o || b_ready_i) begin
+          if (bresps.size() != 0 && bresps[0].due <= cycle && !gap(w_gap)) begin
+            b_valid_o <= 1'b1;
+            b_id_o <= bresps[0].id;
+            b_resp_o <= bresps[0].resp;
+            void'(bresps.pop_front());
+          end else begin
+            b_valid_o <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Request channels hold until accepted
+  property p_hold(valid, ready, payload);
+    @(posedge clk_i) disable iff (!rst_ni) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
+  a_ar_hold :
+  assert property (p_hold(
+      ar_valid_i, ar_ready_o, {ar_id_i, ar_addr_i, ar_len_i, ar_size_i, ar_burst_i}
+  ))
+  else fail($sformatf("%s: AR changed before ARREADY", Name));
+
+  a_aw_hold :
+  assert property (p_hold(
+      aw_valid_i, aw_ready_o, {aw_id_i, aw_addr_i, aw_len_i, aw_size_i, aw_burst_i}
+  ))
+  else fail($sformatf("%s: AW changed before AWREADY", Name));
+
+  a_w_hold :
+  assert property (p_hold(w_valid_i, w_ready_o, {w_data_i, w_strb_i, w_last_i}))
+  else fail($sformatf("%s: W changed before WREADY", Name));
+
+  // No request while in reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !ar_valid_i && !aw_valid_i && !w_valid_i && !r_ready_i && !(HasWrite && b_ready_i))
+  else fail($sformatf("%s: request valid in reset", Name));
+
+endmodule

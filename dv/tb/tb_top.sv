@@ -1,0 +1,407 @@
+// Curassow-SLS inference top testbench
+
+`ifndef CUR_CFG
+`define CUR_CFG CfgDefault
+`endif
+
+module tb_top;
+  import cur_pkg::*;
+  import tb_mem_pkg::*;
+
+  localparam cfg_t Cfg = cur_pkg::`CUR_CFG;
+  localparam int unsigned Ports = Cfg.ports;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  longint cycle = 0;
+  longint max_cycles = 200000;
+
+  apb_req_t apb_req;
+  apb_rsp_t apb_rsp;
+  idx_axi_req_t idx_req;
+  idx_axi_rsp_t idx_rsp;
+  row_axi_req_t [Ports-1:0] row_req;
+  row_axi_rsp_t [Ports-1:0] row_rsp;
+  axis_req_t axis_req;
+  axis_rsp_t axis_rsp;
+  logic [Rings-1:0] irq;
+
+  always #5 clk = ~clk;
+
+  // Device under test
+  cur_sls_infer #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .apb_req_i    (apb_req),
+      .apb_rsp_o    (apb_rsp),
+      .idx_axi_req_o(idx_req),
+      .idx_axi_rsp_i(idx_rsp),
+      .row_axi_req_o(row_req),
+      .row_axi_rsp_i(row_rsp),
+      .axis_req_o   (axis_req),
+      .axis_rsp_i   (axis_rsp),
+      .irq_o        (irq)
+  );
+
+  // Index, descriptor and completion memory
+  logic unused_idx_b_valid;
+  tb_axi_mem #(
+      .IdW     (IdxIdW),
+      .DataW   (IdxDataW),
+      .RowPort (1'b0),
+      .HasWrite(1'b1),
+      .Name    ("index port")
+  ) idx_mem (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .ar_valid_i(idx_req.ar_valid),
+      .ar_ready_o(idx_rsp.ar_ready),
+      .ar_id_i   (idx_req.ar.id),
+      .ar_addr_i (idx_req.ar.addr),
+      .ar_len_i  (idx_req.ar.len),
+      .ar_size_i (idx_req.ar.size),
+      .ar_burst_i(idx_req.ar.burst),
+      .r_valid_o (idx_rsp.r_valid),
+      .r_id_o    (idx_rsp.r.id),
+      .r_data_o  (idx_rsp.r.data),
+      .r_resp_o  (idx_rsp.r.resp),
+      .r_last_o  (idx_rsp.r.last),
+      .r_ready_i (idx_req.r_ready),
+      .aw_valid_i(idx_req.aw_valid),
+      .aw_ready_o(idx_rsp.aw_ready),
+      .aw_id_i   (idx_req.aw.id),
+      .aw_addr_i (idx_req.aw.addr),
+      .aw_len_i  (idx_req.aw.len),
+      .aw_size_i (idx_req.aw.size),
+      .aw_burst_i(idx_req.aw.burst),
+      .w_valid_i (idx_req.w_valid),
+      .w_ready_o (idx_rsp.w_ready),
+      .w_data_i  (idx_req.w.data),
+      .w_strb_i  (idx_req.w.strb),
+      .w_last_i  (idx_req.w.last),
+      .b_valid_o (idx_rsp.b_valid),
+      .b_id_o    (idx_rsp.b.id),
+      .b_resp_o  (idx_rsp.b.resp),
+      .b_ready_i (idx_req.b_ready)
+  );
+
+  // Row memories, one per port
+  for (genvar p = 0; p < Ports; p++) begin : g_row
+    logic              unused_aw_ready;
+    logic              unused_w_ready;
+    logic              unused_b_valid;
+    logic [RowIdW-1:0] unused_b_id;
+    logic [       1:0] unused_b_resp;
+    tb_axi_mem #(
+        .IdW     (RowIdW),
+        .DataW   (RowDataW),
+        .RowPort (1'b1),
+        .HasWrite(1'b0),
+        .Name    ($sformatf("row port %0d", p))
+    ) row_mem (
+        .clk_i     (clk),
+        .rst_ni    (rst_n),
+        .ar_valid_i(row_req[p].ar_valid),
+        .ar_ready_o(row_rsp[p].ar_ready),
+        .ar_id_i   (row_req[p].ar.id),
+        .ar_addr_i (row_req[p].ar.addr),
+        .ar_len_i  (row_req[p].ar.len),
+        .ar_size_i (row_req[p].ar.size),
+        .ar_burst_i(row_req[p].ar.burst),
+        .r_valid_o (row_rsp[p].r_valid),
+        .r_id_o    (row_rsp[p].r.id),
+        .r_data_o  (row_rsp[p].r.data),
+        .r_resp_o  (row_rsp[p].r.resp),
+        .r_last_o  (row_rsp[p].r.last),
+        .r_ready_i (row_req[p].r_ready),
+        .aw_valid_i(1'b0),
+        .aw_ready_o(unused_aw_ready),
+        .aw_id_i   ('0),
+        .aw_addr_i ('0),
+        .aw_len_i  ('0),
+        .aw_size_i ('0),
+        .aw_burst_i('0),
+        .w_valid_i (1'b0),
+        .w_ready_o (unused_w_ready),
+        .w_data_i  ('0),
+        .w_strb_i  ('0),
+        .w_last_i  (1'b0),
+        .b_valid_o (unused_b_valid),
+        .b_id_o    (unused_b_id),
+        .b_resp_o  (unused_b_resp),
+        .b_ready_i (1'b1)
+    );
+  end
+
+  // Output stream sink
+  tb_axis_sink #(
+      .DataW(RowDataW),
+      .UserW(AxisUserW),
+      .Rings(Rings)
+  ) sink (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .tvalid_i(axis_req.tvalid),
+      .tready_o(axis_rsp.tready),
+      .tdata_i (axis_req.tdata),
+      .tkeep_i (axis_req.tkeep),
+      .tlast_i (axis_req.tlast),
+      .tuser_i (axis_req.tuser)
+  );
+
+  // Cycle count and watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > max_cycles) begin
+      fail($sformatf("watchdog: no end after %0d cycles", max_cycles));
+      $display("TB FAIL: hang");
+      $finish;
+    end
+  end
+
+  // Idle latency: last row beat accepted to the first output beat
+  longint last_row_beat = -1;
+  localparam int unsigned BucketCycles = 256;
+  longint row_beats = 0;
+  longint first_row_beat = -1;
+  int unsigned bucket_beats[$];
+  bit latency_armed = 1'b0;
+  always @(posedge clk) begin
+    for (int p = 0; p < Ports; p++) begin
+      if (rst_n && row_rsp[p].r_valid && row_req[p].r_ready) begin
+        if (first_row_beat < 0) first_row_beat = cycle;
+        while (bucket_beats.size() <= (cycle - first_row_beat) / BucketCycles)
+        bucket_beats.push_back(0);
+        bucket_beats[(cycle-first_row_beat)/BucketCycles]++;
+        last_row_beat <= cycle;
+        row_beats++;
+      end
+    end
+    if (latency_armed && axis_req.tvalid && rst_n) begin
+      $display("METRIC idle_latency %0d", cycle - last_row_beat);
+      latency_armed <= 1'b0;
+    end
+  end
+
+  // Read-port beat slots in use over the middle 80% of the row traffic
+
+  function automatic int unsigned beat_slot_percent();
+    longint sum;
+    int unsigned lo;
+    int unsigned hi;
+    sum = 0;
+    lo  = bucket_beats.size() / 10;
+    hi  = bucket_beats.size() - bucket_beats.size() / 10;
+    if (hi <= lo) return 0;
+    for (int unsigned k = lo; k < hi; k++) sum += bucket_beats[k];
+    return int'(sum * 100 / (longint'(Ports) * BucketCycles * (hi - lo)));
+  endfunction
+
+  // APB4 master
+  task automatic apb_xfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                          output logic [31:0] rdata, output logic err);
+    apb_req.psel <= 1'b1;
+    apb_req.penable <= 1'b0;
+    apb_req.pwrite <= write;
+    apb_req.paddr <= addr;
+    apb_req.pwdata <= wdata;
+    apb_req.pstrb <= '1;
+    apb_req.pprot <= '0;
+    @(posedge clk);
+    apb_req.penable <= 1'b1;
+    forever begin
+      @(negedge clk);
+      if (apb_rsp.pready) begin
+        rdata = apb_rsp.prdata;
+        err   = apb_rsp.pslverr;
+        break;
+      end
+      @(posedge clk);
+    end
+    @(posedge clk);
+    apb_req.psel <= 1'b0;
+    apb_req.penable <= 1'b0;
+  endtask
+
+  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data);
+    logic [31:0] rdata;
+    logic err;
+    apb_xfer(1'b1, addr, data, rdata, err);
+    if (err) fail($sformatf("APB write %h: PSLVERR", addr));
+  endtask
+
+  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data, output logic err);
+    apb_xfer(1'b0, addr, '0, data, err);
+  endtask
+
+  // Compare 16 bytes of memory
+  function automatic void mem_check(addr_t addr, logic [127:0] expected);
+    logic [127:0] got;
+    for (int unsigned j = 0; j < 16; j++) got[8*j+:8] = read_byte(addr + j);
+    if (got !== expected) fail($sformatf("memory %h: expected %h, found %h", addr, expected, got));
+  endfunction
+
+  // Test program
+  initial begin
+    string path;
+    string line;
+    string cmd;
+    int fd;
+    logic [63:0] a;
+    logic [63:0] b;
+    logic [63:0] c;
+    logic [63:0] d;
+    logic [63:0] e;
+    logic [127:0] wide;
+    logic [31:0] rdata;
+    logic err;
+    longint mark;
+    longint start;
+    int unsigned steps;
+
+    // Assert reset with an edge before the first clock edge, so no flop starts unknown
+    rst_n   = 1'b1;
+    apb_req = '0;
+    #1 rst_n = 1'b0;
+    mark  = 0;
+    steps = 0;
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    if ($value$plusargs("mem=%s", path)) load(path);
+    if (!$value$plusargs("prog=%s", path)) fail("no test program given (+prog=)");
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open test program %s", path));
+      $finish;
+    end
+
+    // Leave reset
+    repeat (10) @(posedge clk);
+    rst_n <= 1'b1;
+
+    while ($fgets(
+        line, fd
+    )) begin
+      if ($sscanf(line, "%s", cmd) != 1) continue;
+      steps++;
+      step = steps;
+      case (cmd)
+        "W": begin
+          void'($sscanf(line, "%s %h %h", cmd, a, b));
+          apb_write(a[11:0], b[31:0]);
+        end
+        "R": begin
+          void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
+          apb_read(a[11:0], rdata, err);
+          if (err || ((rdata ^ b[31:0]) & c[31:0]) != 0)
+            fail($sformatf(
+                 "APB read %h: expected %h (mask %h), read %h, PSLVERR %b",
+                 a[11:0],
+                 b[31:0],
+                 c[31:0],
+                 rdata,
+                 err
+                 ));
+        end
+        "RE": begin
+          void'($sscanf(line, "%s %h", cmd, a));
+          apb_read(a[11:0], rdata, err);
+          if (!err || rdata != 0)
+            fail($sformatf(
+                 "APB read %h: expected PSLVERR and 0, read %h, PSLVERR %b", a[11:0], rdata, err));
+        end
+        "P": begin
+          void'($sscanf(line, "%s %h %h %h %h", cmd, a, b, c, d));
+          start = cycle;
+          forever begin
+            apb_read(a[11:0], rdata, err);
+            if (((rdata ^ b[31:0]) & c[31:0]) == 0) break;
+            if (cycle - start > longint'(d)) begin
+              fail($sformatf(
+                   "poll %h: waited %0d cycles for %h, last read %h", a[11:0], d, b[31:0], rdata));
+              break;
+            end
+            repeat (4) @(posedge clk);
+          end
+        end
+        "D": begin
+          void'($sscanf(line, "%s %h", cmd, a));
+          repeat (a) @(posedge clk);
+        end
+        "RST": begin
+          void'($sscanf(line, "%s %h", cmd, a));
+          rst_n <= 1'b0;
+          repeat (a) @(posedge clk);
+          rst_n <= 1'b1;
+          $display("TB: reset released at cycle %0d", cycle);
+        end
+        "M": begin
+          void'($sscanf(line, "%s %h %h", cmd, a, wide));
+          mem_check(a, wide);
+        end
+        "MEM": begin
+          void'($sscanf(line, "%s %h %h %h %h %h", cmd, a, b, c, d, e));
+          lat_min = a;
+          lat_max = b;
+          ar_gap  = c;
+          r_gap   = d;
+          w_gap   = e;
+        end
+        "ORDER": begin
+          void'($sscanf(line, "%s %h", cmd, a));
+          read_order = a;
+        end
+        "TREADY": begin
+          void'($sscanf(line, "%s %h", cmd, a));
+          tready_pct = a;
+        end
+        "ERR": begin
+          void'($sscanf(line, "%s %h %h", cmd, a, b));
+          err_lo.push_back(a);
+          err_hi.push_back(b);
+        end
+        "SINK": begin
+          void'($sscanf(line, "%s %h", cmd, a));
+          sink_seg = a;
+        end
+        "SINKDONE": begin
+          repeat (2) @(posedge clk);
+          void'(sink.all_done());
+        end
+        "MARK": mark = cycle;
+        "ELAPSED": begin
+          void'($sscanf(line, "%s %s", cmd, path));
+          $display("METRIC %s %0d", path, cycle - mark);
+        end
+        "LATARM": latency_armed = 1'b1;
+        "IRQ": begin
+          void'($sscanf(line, "%s %h", cmd, a));
+          repeat (2) @(posedge clk);
+          @(negedge clk);
+          if (irq !== a[Rings-1:0]) fail($sformatf("irq_o is %b, expected %b", irq, a[Rings-1:0]));
+        end
+        "END": break;
+        default: fail($sformatf("unknown program command '%s'", cmd));
+      endcase
+    end
+    $fclose(fd);
+    repeat (10) @(posedge clk);
+    $display("METRIC row_beats %0d", row_beats);
+    $display("METRIC beat_slot_pct %0d", beat_slot_percent());
+    if (errors == 0)
+      $display("TB PASS: %0d steps, %0d cycles, %0d output beats", steps, cycle, sink.received);
+    else $display("TB FAIL: %0d errors", errors);
+    $finish;
+  end
+
+  // APB slave is idle in reset
+  a_apb_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !apb_rsp.pready)
+  else fail("APB: PREADY in reset");
+
+  a_irq_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq))
+  else fail("interrupt output unknown");
+
+endmodule
