@@ -58,5 +58,9 @@ print-sim:
 model:
 	bash model/run.sh
 
+# Synthesis of the default build at the stated clock
+synth:
+	$(SYNTH_RUN)
+
 clean:
 	rm -rf $(BUILD)
