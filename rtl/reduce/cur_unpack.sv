@@ -32,7 +32,15 @@ module cur_unpack #(
   localparam int unsigned LineCountW = LineW + 1;
   localparam int unsigned InDepth = 4;
   localparam int unsigned OutDepth = 2;
+  localparam int unsigned IntLineBytes = L;
+  localparam int unsigned NibbleLineBytes = L / 2;
   localparam int unsigned MulStages = 3;
+  localparam int unsigned AddStages = 4;
+  localparam int unsigned LongStages = MulStages + AddStages + MulStages;
+  localparam int unsigned SideStages = MulStages + AddStages;
+  // Bytes of a second tail beat that can still hold part of the scale and bias
+  localparam int unsigned SpillBytes = 3;
+  localparam int unsigned PairW = 32;
   localparam logic [FpW-1:0] One = 32'h3F80_0000;
 
   typedef struct packed {
@@ -47,8 +55,14 @@ module cur_unpack #(
 
   typedef struct packed {
     logic  valid;
+    logic  dequant;
     line_t info;
   } meta_t;
+
+  typedef struct packed {
+    logic [FpW-1:0] bias;
+    logic [FpW-1:0] weight;
+  } side_t;
 
   // Input FIFO
   localparam int unsigned InCountW = $clog2(InDepth + 1);
@@ -86,18 +100,48 @@ module cur_unpack #(
   pool_e                 head_pool;
   logic                  head_fp;
   logic  [RowBytesW-1:0] head_row_bytes;
+  logic                  head_quant;
+  logic                  head_qrow;
+  logic  [RowBytesW-1:0] head_data_bytes;
+  logic  [          5:0] head_tail_pos;
+  logic                  head_tail_two;
+  logic                  head_single;
+  logic  [RowBytesW-1:0] head_first_bytes;
 
-  assign head_dim       = job_table_i[JobIdxW'(head.job)].desc.dim;
-  assign head_fmt       = job_table_i[JobIdxW'(head.job)].desc.row_fmt;
-  assign head_pool      = pool_e'(job_table_i[JobIdxW'(head.job)].desc.pool);
-  assign head_fp        = (head.kind == RdRow) && (head_fmt inside {RowFp32, RowFp16, RowBf16});
+  assign head_dim = job_table_i[JobIdxW'(head.job)].desc.dim;
+  assign head_fmt = job_table_i[JobIdxW'(head.job)].desc.row_fmt;
+  assign head_pool = pool_e'(job_table_i[JobIdxW'(head.job)].desc.pool);
+  assign head_fp = (head.kind == RdRow) && (head_fmt inside {RowFp32, RowFp16, RowBf16});
   assign head_row_bytes = RowBytesW'(row_bytes(head_fmt, head_dim));
+
+  // Find the trailing scale and bias of an INT8 or INT4 row
+  // The reorder buffer delivers the beat or two beats holding them first, then the row from its
+  // first beat on. The data bytes of the first tail beat are appended after the last beat, unless
+  // the whole data fits in that beat.
+  assign head_quant = head_fmt inside {RowInt8, RowInt4};
+  assign head_qrow = (head.kind == RdRow) && head_quant;
+  assign head_data_bytes = (head_fmt == RowInt8) ? RowBytesW'(head_dim) :
+      ((RowBytesW'(head_dim) + 1'b1) >> 1);
+  assign head_tail_pos = head.offset + head_data_bytes[5:0];
+  assign head_tail_two = head_tail_pos > 6'd60;
+  assign head_single = (RowBytesW'(head.offset) + head_data_bytes) < RowBytesW'(BeatBytes);
+  assign head_first_bytes = head_fp ? head_row_bytes : (head_qrow ? head_data_bytes : '0);
 
   // Row state
   logic                      row_active_q;
   rd_kind_e                  kind_q;
   logic     [           2:0] fmt_q;
   logic                      fp_row_q;
+  logic                      quant_q;
+  logic                      qrow_q;
+  logic                      stream_done_q;
+  logic                      tail_left_q;
+  logic                      tail_append_q;
+  logic                      offset_pending_q;
+  logic     [           5:0] offset_q;
+  logic     [           5:0] tail_pos_q;
+  logic     [  RowDataW-1:0] tail_q;
+  logic     [     PairW-1:0] pair_q;
   logic     [      DimW-1:0] dim_q;
   logic     [LineCountW-1:0] lines_q;
   logic     [     LineW-1:0] line_index_q;
@@ -117,6 +161,8 @@ module cur_unpack #(
 
   // Emit lines
   logic                      en;
+  logic                      data_row;
+  logic                      long_ahead;
   logic                      data_present;
   logic                      emit;
   logic                      emit_last;
@@ -126,37 +172,75 @@ module cur_unpack #(
   logic     [     Cap*8-1:0] base;
   logic     [    CountW-1:0] base_count;
 
-  assign line_bytes   = (fmt_q == RowFp32) ? CountW'(WideLineBytes) : CountW'(NarrowLineBytes);
-  assign data_present = !fp_row_q || (count_q >= line_bytes) || recv_done_q;
-  assign emit         = en && row_active_q && !lines_done_q && data_present;
-  assign emit_last    = emit && (LineCountW'(line_index_q) == lines_q - 1'b1);
-  assign consumed     = !emit ? '0 : (count_q >= line_bytes) ? line_bytes : count_q;
-  assign base_count   = count_q - consumed;
-  assign row_end      = row_active_q && (lines_done_q || emit_last) && recv_done_q;
+  always_comb begin
+    unique case (fmt_q)
+      RowFp32: line_bytes = CountW'(WideLineBytes);
+      RowFp16, RowBf16: line_bytes = CountW'(NarrowLineBytes);
+      RowInt8: line_bytes = CountW'(IntLineBytes);
+      default: line_bytes = CountW'(NibbleLineBytes);
+    endcase
+  end
+
+  // Wait for the second tail beat, which completes the scale and bias. Hold a line of a non-INT
+  // job while a dequantized line could still leave after it.
+  assign data_row = fp_row_q || qrow_q;
+  assign emit = en && row_active_q && !lines_done_q && data_present && !tail_left_q &&
+      (quant_q || !long_ahead);
+
+  assign data_present = !data_row || (count_q >= line_bytes) || recv_done_q;
+  assign emit_last = emit && (LineCountW'(line_index_q) == lines_q - 1'b1);
+  assign consumed = !emit ? '0 : (count_q >= line_bytes) ? line_bytes : count_q;
+  assign base_count = count_q - consumed;
+  assign row_end = row_active_q && (lines_done_q || emit_last) && recv_done_q;
 
   always_comb begin
     base = buffer_q;
     if (emit) begin
-      base = (fmt_q == RowFp32) ? (buffer_q >> (WideLineBytes * 8)) :
-          (buffer_q >> (NarrowLineBytes * 8));
+      unique case (fmt_q)
+        RowFp32: base = buffer_q >> (WideLineBytes * 8);
+        RowFp16, RowBf16: base = buffer_q >> (NarrowLineBytes * 8);
+        RowInt8: base = buffer_q >> (IntLineBytes * 8);
+        default: base = buffer_q >> (NibbleLineBytes * 8);
+      endcase
     end
   end
 
   // Accept beats
+  logic                 room;
   logic                 accept_first;
   logic                 accept_next;
+  logic                 append_tail;
+  logic                 append;
+  logic [ RowDataW-1:0] append_data;
   logic [RowBytesW-1:0] available;
   logic [RowBytesW-1:0] wanted;
   logic [RowBytesW-1:0] take;
   logic [          5:0] offset;
 
+  assign room = 32'(base_count) + BeatBytes <= Cap;
   assign accept_first = head_valid && head.row_first && (!row_active_q || row_end);
-  assign accept_next  = head_valid && !head.row_first && row_active_q && !recv_done_q &&
-      (!fp_row_q || (32'(base_count) + BeatBytes <= Cap));
+  assign accept_next  = head_valid && !head.row_first && row_active_q && !stream_done_q &&
+      (!data_row || tail_left_q || room);
   assign head_ready = accept_first || accept_next;
-  assign offset = accept_first ? head.offset : 6'd0;
+
+  // Append the data of the first tail beat once the rest of the row is in
+  assign append_tail = row_active_q && qrow_q && stream_done_q && tail_append_q && room;
+  assign append = (accept_first && (head_fp || (head_qrow && head_single))) ||
+      (accept_next && data_row && !tail_left_q) || append_tail;
+  assign append_data = append_tail ? tail_q : head_entry.data;
+
+  always_comb begin
+    offset = 6'd0;
+    if (accept_first) offset = head.offset;
+    else if (offset_pending_q) offset = offset_q;
+  end
+
+  always_comb begin
+    wanted = '0;
+    if (append) wanted = accept_first ? head_first_bytes : recv_left_q;
+  end
+
   assign available = RowBytesW'(BeatBytes) - RowBytesW'(offset);
-  assign wanted = accept_first ? (head_fp ? head_row_bytes : '0) : (fp_row_q ? recv_left_q : '0);
   assign take = (wanted < available) ? wanted : available;
 
   // Align the beat to the row start, trim it and append it above the held bytes
@@ -166,38 +250,62 @@ module cur_unpack #(
   logic [   Cap*8-1:0] held_mask;
   logic [   Cap*8-1:0] buffer_d;
 
-  assign aligned   = head_entry.data >> {offset, 3'b000};
+  assign aligned   = append_data >> {offset, 3'b000};
   assign keep_mask = ~({RowDataW{1'b1}} << {take, 3'b000});
   assign placed    = (Cap * 8)'(aligned & keep_mask) << {base_count, 3'b000};
   // Bytes above the count are never trusted, because the buffer has no reset
   assign held_mask = ~({(Cap * 8) {1'b1}} << {base_count, 3'b000});
-  assign buffer_d  = (accept_first || accept_next) ? ((base & held_mask) | placed) : base;
+  assign buffer_d  = append ? ((base & held_mask) | placed) : base;
+
+  // Keep the first tail beat and pick the scale and bias out of the tail beats
+  // A pair that straddles two beats starts in the kept beat and ends in the second one.
+  logic                             pair_load;
+  logic [                      5:0] pair_pos;
+  logic [RowDataW+SpillBytes*8-1:0] pair_window;
+
+  assign pair_load = (accept_first && head_qrow && !head_tail_two) || (accept_next && tail_left_q);
+  assign pair_pos = accept_first ? head_tail_pos : tail_pos_q;
+  assign pair_window = {head_entry.data[SpillBytes*8-1:0], accept_first ? head_entry.data : tail_q};
 
   always_ff @(posedge clk_i) begin
     buffer_q <= buffer_d;
+    if (accept_first && head_qrow) begin
+      tail_q <= head_entry.data;
+    end
+    if (pair_load) begin
+      pair_q <= PairW'(pair_window >> {pair_pos, 3'b000});
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      row_active_q <= 1'b0;
-      kind_q       <= RdRow;
-      fmt_q        <= '0;
-      fp_row_q     <= 1'b0;
-      dim_q        <= '0;
-      lines_q      <= '0;
-      line_index_q <= '0;
-      lines_done_q <= 1'b0;
-      recv_done_q  <= 1'b0;
-      recv_left_q  <= '0;
-      chunk_last_q <= 1'b0;
-      status_q     <= StatusOk;
-      slot_q       <= '0;
-      win_q        <= '0;
-      job_q        <= '0;
-      bag_q        <= '0;
-      pos_q        <= '0;
-      scale_q      <= One;
-      count_q      <= '0;
+      row_active_q     <= 1'b0;
+      kind_q           <= RdRow;
+      fmt_q            <= '0;
+      fp_row_q         <= 1'b0;
+      quant_q          <= 1'b0;
+      qrow_q           <= 1'b0;
+      stream_done_q    <= 1'b0;
+      tail_left_q      <= 1'b0;
+      tail_append_q    <= 1'b0;
+      offset_pending_q <= 1'b0;
+      offset_q         <= '0;
+      tail_pos_q       <= '0;
+      dim_q            <= '0;
+      lines_q          <= '0;
+      line_index_q     <= '0;
+      lines_done_q     <= 1'b0;
+      recv_done_q      <= 1'b0;
+      recv_left_q      <= '0;
+      chunk_last_q     <= 1'b0;
+      status_q         <= StatusOk;
+      slot_q           <= '0;
+      win_q            <= '0;
+      job_q            <= '0;
+      bag_q            <= '0;
+      pos_q            <= '0;
+      scale_q          <= One;
+      count_q          <= '0;
     end else begin
       count_q <= base_count;
       if (emit) begin
@@ -212,13 +320,21 @@ module cur_unpack #(
         kind_q <= head.kind;
         fmt_q <= head_fmt;
         fp_row_q <= head_fp;
+        quant_q <= head_quant;
+        qrow_q <= head_qrow;
+        stream_done_q <= head.row_last;
+        tail_left_q <= head_qrow && head_tail_two;
+        tail_append_q <= head_qrow && !head_single && (head_tail_pos != '0);
+        offset_pending_q <= head_qrow && !head_single;
+        offset_q <= head.offset;
+        tail_pos_q <= head_tail_pos;
         dim_q <= head_dim;
         lines_q      <= (head.kind == RdRow || head.kind == RdZero) ?
             LineCountW'((head_dim + DimW'(L - 1)) >> LanesW) : LineCountW'(1);
         line_index_q <= '0;
         lines_done_q <= 1'b0;
         recv_done_q <= head.row_last;
-        recv_left_q <= wanted - take;
+        recv_left_q <= head_first_bytes - take;
         chunk_last_q <= head.chunk_last;
         status_q <= head.status;
         slot_q <= head.slot;
@@ -229,10 +345,19 @@ module cur_unpack #(
         scale_q <= (head_pool == PoolWeighted && head.kind == RdRow) ? head.weight : One;
         count_q <= base_count + CountW'(take);
       end else if (accept_next) begin
-        recv_done_q  <= head.row_last;
-        recv_left_q  <= recv_left_q - take;
+        stream_done_q <= head.row_last;
+        recv_done_q   <= head.row_last && !tail_append_q;
+        recv_left_q   <= recv_left_q - take;
+        tail_left_q   <= 1'b0;
+        if (append) offset_pending_q <= 1'b0;
         chunk_last_q <= chunk_last_q || head.chunk_last;
         if (status_q == StatusOk) status_q <= head.status;
+        count_q <= base_count + CountW'(take);
+      end else if (append_tail) begin
+        recv_done_q <= 1'b1;
+        recv_left_q <= recv_left_q - take;
+        tail_append_q <= 1'b0;
+        offset_pending_q <= 1'b0;
         count_q <= base_count + CountW'(take);
       end
     end
@@ -256,9 +381,27 @@ module cur_unpack #(
     return {half[15], 8'(half[14:10]) + 8'd112, half[9:0], 13'd0};
   endfunction
 
+  function automatic logic [FpW-1:0] code_to_single(logic [7:0] code);
+    logic [2:0] lead;
+    logic [6:0] fraction;
+    if (code == '0) return '0;
+    lead = '0;
+    for (int i = 0; i < 8; i++) begin
+      if (code[i]) lead = 3'(i);
+    end
+    fraction = 7'(code << (3'd7 - lead));
+    return {1'b0, 8'(lead) + 8'd127, fraction, 16'd0};
+  endfunction
+
   logic  [LineBits-1:0] widened;
   logic  [LineBits-1:0] factor;
+  logic  [     FpW-1:0] pair_scale;
+  side_t                emit_side;
   line_t                emit_info;
+
+  assign pair_scale       = widen_half(pair_q[15:0]);
+  assign emit_side.bias   = widen_half(pair_q[31:16]);
+  assign emit_side.weight = scale_q;
 
   always_comb begin
     for (int lane = 0; lane < L; lane++) begin
@@ -269,11 +412,14 @@ module cur_unpack #(
       unique case (fmt_q)
         RowFp32: value = buffer_q[lane*32+:32];
         RowFp16: value = widen_half(half);
-        default: value = {half, 16'd0};
+        RowBf16: value = {half, 16'd0};
+        RowInt8: value = code_to_single(buffer_q[lane*8+:8]);
+        default: value = code_to_single({4'd0, buffer_q[lane*4+:4]});
       endcase
-      in_row = fp_row_q && (((DimW'(line_index_q) << LanesW) + DimW'(lane)) < dim_q);
+      in_row = data_row && (((DimW'(line_index_q) << LanesW) + DimW'(lane)) < dim_q);
       widened[lane*32+:32] = in_row ? value : '0;
-      factor[lane*32+:32] = in_row ? scale_q : One;
+      if (quant_q) factor[lane*32+:32] = pair_scale;
+      else factor[lane*32+:32] = in_row ? scale_q : One;
     end
   end
 
@@ -291,19 +437,22 @@ module cur_unpack #(
     emit_info.pos        = pos_q;
   end
 
-  // Multiply by the weight
-  // Every lane passes through the multiplier (by 1.0 when unweighted), which makes every NaN
+  // Multiply by the weight, or by the scale in an INT job
+  // Every lane passes through a multiplier (by 1.0 when unweighted), which makes every NaN
   // canonical.
-  meta_t [ MulStages:0] meta_q;
+  meta_t [LongStages:0] meta_q;
+  side_t [SideStages:0] side_q;
   logic  [LineBits-1:0] operand_q;
   logic  [LineBits-1:0] factor_q;
   logic  [LineBits-1:0] product;
+  logic  [LineBits-1:0] sum;
+  logic  [LineBits-1:0] result;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       meta_q <= '0;
     end else if (en) begin
-      meta_q <= {meta_q[MulStages-1:0], {emit, emit_info}};
+      meta_q <= {meta_q[LongStages-1:0], {emit, quant_q, emit_info}};
     end
   end
 
@@ -311,10 +460,20 @@ module cur_unpack #(
     if (en) begin
       operand_q <= widened;
       factor_q  <= factor;
+      side_q    <= {side_q[SideStages-1:0], emit_side};
     end
   end
 
-  for (genvar lane = 0; lane < L; lane++) begin : g_mul
+  // Keep a line of an FP job from overtaking a dequantized line
+  always_comb begin
+    long_ahead = 1'b0;
+    for (int stage = 0; stage < LongStages - MulStages; stage++) begin
+      long_ahead |= meta_q[stage].valid && meta_q[stage].dequant;
+    end
+  end
+
+  // Add the bias, then multiply by the weight
+  for (genvar lane = 0; lane < L; lane++) begin : g_lane
     cur_fp_mul u_mul (
         .clk_i(clk_i),
         .en_i (en),
@@ -322,6 +481,39 @@ module cur_unpack #(
         .b_i  (factor_q[lane*32+:32]),
         .y_o  (product[lane*32+:32])
     );
+
+    cur_fp_add u_bias (
+        .clk_i(clk_i),
+        .en_i (en),
+        .a_i  (product[lane*32+:32]),
+        .b_i  (side_q[MulStages].bias),
+        .y_o  (sum[lane*32+:32])
+    );
+
+    cur_fp_mul u_weight (
+        .clk_i(clk_i),
+        .en_i (en),
+        .a_i  (sum[lane*32+:32]),
+        .b_i  (side_q[SideStages].weight),
+        .y_o  (result[lane*32+:32])
+    );
+  end
+
+  // Clear lanes past the row of a dequantized line
+  line_t                long_info;
+  logic  [    DimW-1:0] long_dim;
+  logic  [LineBits-1:0] long_data;
+
+  assign long_info = meta_q[LongStages].info;
+  assign long_dim  = job_table_i[JobIdxW'(long_info.job)].desc.dim;
+
+  always_comb begin
+    for (int lane = 0; lane < L; lane++) begin
+      logic in_row;
+      in_row = (long_info.kind == RdRow) &&
+          (((DimW'(long_info.line) << LanesW) + DimW'(lane)) < long_dim);
+      long_data[lane*32+:32] = in_row ? result[lane*32+:32] : '0;
+    end
   end
 
   // Output buffer
@@ -333,9 +525,14 @@ module cur_unpack #(
   logic                       push_ready;
   logic       [OutCountW-1:0] out_count;
 
-  assign push            = en && meta_q[MulStages].valid;
-  assign push_entry.info = meta_q[MulStages].info;
-  assign push_entry.data = product;
+  logic                       short_push;
+  logic                       long_push;
+
+  assign short_push      = meta_q[MulStages].valid && !meta_q[MulStages].dequant;
+  assign long_push       = meta_q[LongStages].valid && meta_q[LongStages].dequant;
+  assign push            = en && (short_push || long_push);
+  assign push_entry.info = long_push ? long_info : meta_q[MulStages].info;
+  assign push_entry.data = long_push ? long_data : product;
   assign en              = out_count != OutCountW'(OutDepth);
 
   cur_fifo #(
@@ -386,6 +583,18 @@ module cur_unpack #(
 
   a_in_fifo_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_count <= InCountW'(InDepth));
+
+  a_push_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(short_push && long_push));
+
+  a_pair_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit && qrow_q |-> !tail_left_q);
+
+  a_row_starts_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept_first |-> base_count == '0);
+
+  a_tail_append_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) append_tail |-> recv_left_q == take);
 
   a_push_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> push_ready);

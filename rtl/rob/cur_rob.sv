@@ -8,7 +8,7 @@ module cur_rob #(
 ) (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
-    // Job fields are unused here, but the port matches the other units
+    // Only the row format and dimension of a job are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  cur_pkg::job_t  [         Cfg.jobs-1:0] job_table_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -35,6 +35,10 @@ module cur_rob #(
   localparam int unsigned BankAddrW = SlotAddrW - 1;
   localparam int unsigned FreeW = SlotAddrW + 1;
   localparam int unsigned BurstW = 6;
+  localparam int unsigned JobIdxW = (Cfg.jobs > 1) ? $clog2(Cfg.jobs) : 1;
+  localparam int unsigned RowBytesW = DimW + 3;
+  // Beat of an INT8 or INT4 row that holds its scale: at most (63 + 1,024) / 64
+  localparam int unsigned TailW = 5;
   localparam int unsigned MetaDepth = 4;
   localparam int unsigned OutDepth = 4;
   localparam int unsigned HoldDepth = 2;
@@ -57,6 +61,9 @@ module cur_rob #(
     logic [InChunkW-1:0] pos;
     status_e             status;
     logic [FpW-1:0]      weight;
+    logic                quant;       // INT8 or INT4 row
+    logic [TailW-1:0]    tail_first;  // row beat holding the first byte of the scale
+    logic                tail_two;    // scale and bias straddle two beats
   } meta_t;
 
   typedef struct packed {
@@ -75,10 +82,11 @@ module cur_rob #(
   logic [    FreeW-1:0] beats_free_q;
   logic [      IdW-1:0] alloc_ptr_q;
   logic [SlotAddrW-1:0] beat_head_q;
-  logic [SlotAddrW-1:0] base_q       [Reads];
+  logic [SlotAddrW-1:0] base_q        [Reads];
   logic                 ar_in_ready;
   logic                 entry_done;
   logic                 beat_issue;
+  logic [    FreeW-1:0] release_beats;
 
   assign is_row = (rd_i.kind == RdRow);
   assign need = FreeW'(rd_i.len[BurstW-1:0]) + FreeW'(1);
@@ -94,7 +102,7 @@ module cur_rob #(
       beat_head_q  <= '0;
     end else begin
       used_q <= used_q + UsedW'(accept) - UsedW'(entry_done);
-      beats_free_q <= beats_free_q - ((accept && is_row) ? need : '0) + FreeW'(beat_issue);
+      beats_free_q <= beats_free_q - ((accept && is_row) ? need : '0) + release_beats;
       if (accept) begin
         alloc_ptr_q <= alloc_ptr_q + 1'b1;
       end
@@ -109,6 +117,18 @@ module cur_rob #(
       base_q[alloc_ptr_q] <= beat_head_q;
     end
   end
+
+  // Locate the scale and bias of an INT8 or INT4 row
+  logic [          2:0] rd_fmt;
+  logic [     DimW-1:0] rd_dim;
+  logic [RowBytesW-1:0] rd_data_bytes;
+  logic [RowBytesW-1:0] rd_tail_start;
+
+  assign rd_fmt = job_table_i[JobIdxW'(rd_i.job)].desc.row_fmt;
+  assign rd_dim = job_table_i[JobIdxW'(rd_i.job)].desc.dim;
+  assign rd_data_bytes = (rd_fmt == RowInt8) ? RowBytesW'(rd_dim) :
+      ((RowBytesW'(rd_dim) + 1'b1) >> 1);
+  assign rd_tail_start = RowBytesW'(rd_i.offset) + rd_data_bytes;
 
   // Store the delivery fields
   meta_t rd_meta;
@@ -128,6 +148,9 @@ module cur_rob #(
     rd_meta.pos        = rd_i.pos;
     rd_meta.status     = rd_i.status;
     rd_meta.weight     = rd_i.weight;
+    rd_meta.quant      = is_row && (rd_fmt inside {RowInt8, RowInt4});
+    rd_meta.tail_first = TailW'(rd_tail_start >> 6);
+    rd_meta.tail_two   = rd_tail_start[5:0] > 6'd60;
   end
 
   logic             meta_read;
@@ -256,6 +279,7 @@ module cur_rob #(
   logic [          1:0][BankAddrW-1:0] stored_addr;
   logic [          1:0]                stored_err;
   logic [SlotAddrW-1:0]                rd_ptr_q;
+  logic [SlotAddrW-1:0]                read_slot;
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     cur_rob_bank #(
@@ -266,7 +290,7 @@ module cur_rob #(
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .read_i        (bank_read[b]),
-        .read_addr_i   (rd_ptr_q[SlotAddrW-1:1]),
+        .read_addr_i   (read_slot[SlotAddrW-1:1]),
         .rdata_o       (bank_rdata[b]),
         .write_valid_i (r2_valid_q && (r2_slot_q[0] == 1'(b))),
         .write_addr_i  (r2_slot_q[SlotAddrW-1:1]),
@@ -290,7 +314,7 @@ module cur_rob #(
       for (int i = 0; i < Beats; i++) begin
         if (stored_valid[i%2] && (stored_addr[i%2] == BankAddrW'(i / 2))) begin
           present_q[i] <= 1'b1;
-        end else if (beat_issue && (rd_ptr_q == SlotAddrW'(i))) begin
+        end else if (beat_issue && (read_slot == SlotAddrW'(i))) begin
           present_q[i] <= 1'b0;
         end
       end
@@ -360,23 +384,74 @@ module cur_rob #(
   logic  [              RedW-1:0] d1_reducer_q;
   beat_t                          d1_beat_q;
   beat_t                          d0_beat;
+  logic                           head_quant;
+  logic                           quant_start;
+  logic                           quant_done;
+  logic                           first_in;
+  logic  [             TailW-1:0] quant_offset;
+  logic  [             TailW-1:0] quant_beats;
+  logic                           quant_active_q;
+  logic                           quant_body_q;
+  logic  [             TailW-1:0] quant_offset_q;
+  logic  [             TailW-1:0] quant_beats_q;
 
   assign head_row = (meta_head.kind == RdRow);
   assign head_last_beat = !head_row || (beat_idx_q == meta_head.len);
   assign out_credit = (3'(out_count) + 3'(d1_valid_q)) < 3'(OutDepth);
   assign issue          = meta_valid && out_credit &&
-      (!head_row || (present_q[rd_ptr_q] && !bank_full[rd_ptr_q[0]]));
+      (!head_row || (present_q[read_slot] && !bank_full[read_slot[0]] && first_in));
   assign beat_issue = issue && head_row;
   assign entry_done = issue && head_last_beat;
-  assign bank_read[0] = beat_issue && !rd_ptr_q[0];
-  assign bank_read[1] = beat_issue && rd_ptr_q[0];
+  assign bank_read[0] = beat_issue && !read_slot[0];
+  assign bank_read[1] = beat_issue && read_slot[0];
+
+  // Deliver INT8 and INT4 rows from the beats holding the scale and bias
+  // The read pointer stays on the row's first beat until the whole row has gone, so no new read
+  // lands on a waiting beat. A row split at a 4 KB page starts only once its first read has fully
+  // arrived, because that read leaves the table after its count of deliveries, not its own beats.
+  assign head_quant = head_row && meta_head.quant;
+  assign quant_start = head_quant && !quant_active_q;
+  assign quant_done = head_quant && meta_head.row_last && head_last_beat;
+  assign quant_offset = quant_active_q ? quant_offset_q : meta_head.tail_first;
+  assign quant_beats = quant_active_q ? quant_beats_q :
+      (meta_head.tail_first + TailW'(meta_head.tail_two) + 1'b1);
+  assign read_slot = head_quant ? (rd_ptr_q + SlotAddrW'(quant_offset)) : rd_ptr_q;
+  assign first_in = !quant_start || meta_head.row_last ||
+      present_q[rd_ptr_q+SlotAddrW'(meta_head.len)];
+
+  always_comb begin
+    release_beats = '0;
+    if (beat_issue && !head_quant) release_beats = FreeW'(1);
+    else if (beat_issue && quant_done) release_beats = FreeW'(quant_beats);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quant_active_q <= 1'b0;
+      quant_body_q   <= 1'b0;
+      quant_offset_q <= '0;
+      quant_beats_q  <= '0;
+    end else if (beat_issue && head_quant) begin
+      quant_active_q <= !quant_done;
+      quant_beats_q  <= quant_beats;
+      if (quant_start && meta_head.tail_two) begin
+        quant_body_q   <= 1'b0;
+        quant_offset_q <= quant_offset + 1'b1;
+      end else if (quant_start || !quant_body_q) begin
+        quant_body_q   <= 1'b1;
+        quant_offset_q <= '0;
+      end else begin
+        quant_offset_q <= quant_offset + 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     d0_beat.kind       = meta_head.kind;
     d0_beat.row_first  = meta_head.row_first && (!head_row || (beat_idx_q == '0));
     d0_beat.row_last   = meta_head.row_last && head_last_beat;
     d0_beat.chunk_last = meta_head.chunk_last;
-    d0_beat.status     = (head_row && beat_err_q[rd_ptr_q]) ? StatusReadError : meta_head.status;
+    d0_beat.status     = (head_row && beat_err_q[read_slot]) ? StatusReadError : meta_head.status;
     d0_beat.offset     = meta_head.offset;
     d0_beat.slot       = meta_head.slot;
     d0_beat.win        = meta_head.win;
@@ -392,9 +467,7 @@ module cur_rob #(
       beat_idx_q <= '0;
       d1_valid_q <= 1'b0;
     end else begin
-      if (beat_issue) begin
-        rd_ptr_q <= rd_ptr_q + 1'b1;
-      end
+      rd_ptr_q <= rd_ptr_q + SlotAddrW'(release_beats);
       if (entry_done) begin
         beat_idx_q <= '0;
       end else if (beat_issue) begin
@@ -407,7 +480,7 @@ module cur_rob #(
   always_ff @(posedge clk_i) begin
     if (issue) begin
       d1_read_q    <= head_row;
-      d1_bank_q    <= rd_ptr_q[0];
+      d1_bank_q    <= read_slot[0];
       d1_reducer_q <= meta_head.reducer;
       d1_beat_q    <= d0_beat;
     end
@@ -538,6 +611,29 @@ module cur_rob #(
 
   a_out_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) d1_valid_q |-> out_in_ready);
+
+  // Beats delivered in the current INT row
+  logic [TailW-1:0] quant_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quant_count_q <= '0;
+    end else if (beat_issue && head_quant) begin
+      quant_count_q <= quant_done ? '0 : quant_count_q + 1'b1;
+    end
+  end
+
+  a_quant_start_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      meta_valid && quant_start |-> meta_head.row_first);
+
+  a_quant_row_whole :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      meta_valid && quant_active_q |-> head_quant);
+
+  a_quant_row_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_issue && quant_done |-> quant_count_q + 1'b1 == quant_beats);
 
   a_beat_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

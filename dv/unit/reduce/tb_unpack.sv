@@ -93,6 +93,39 @@ module tb_unpack;
     return (format == RowFp32) ? 4 : 2;
   endfunction
 
+  function automatic bit is_int(int format);
+    return format == RowInt8 || format == RowInt4;
+  endfunction
+
+  // Bytes of a row ahead of the trailing scale and bias
+  function automatic int data_bytes(int format, int dim);
+    if (format == RowInt8) return dim;
+    if (format == RowInt4) return (dim + 1) / 2;
+    return dim * element_bytes(format);
+  endfunction
+
+  // Scale or bias: mostly moderate values, sometimes NaN, infinity, subnormal or zero
+  function automatic logic [15:0] random_half();
+    logic [15:0] value;
+    value = 16'($urandom);
+    unique case ($urandom_range(
+        0, 19
+    ))
+      0: value[14:10] = 5'h1F;
+      1: value[14:10] = 5'h00;
+      2: value[14:0] = '0;
+      default: value[14:10] = 5'($urandom_range(4, 22));
+    endcase
+    return value;
+  endfunction
+
+  // Dequantize one code in float32: add(mul(scale, q), bias)
+  function automatic logic [31:0] dequantize(int code, logic [15:0] scale, logic [15:0] bias);
+    logic [31:0] product;
+    product = model_mul(half_to_single(scale), real_to_single(real'(code)));
+    return model_add(product, half_to_single(bias));
+  endfunction
+
   // Make one row entry: its beats and its expected lines
   task automatic add_row(input int job, input int index);
     rd_kind_e kind;
@@ -107,6 +140,9 @@ module tb_unpack;
     logic [31:0] elements[];
     status_e status;
     int error_beat;
+    int order[];
+    logic [15:0] scale;
+    logic [15:0] bias;
     beat_item_t item;
     line_item_t out;
     dim = dims[job];
@@ -132,35 +168,74 @@ module tb_unpack;
     error_beat = -1;
 
     if (kind == RdRow) begin
-      row_size = dim * element_bytes(format);
+      row_size = data_bytes(format, dim) + (is_int(format) ? 4 : 0);
       offset = (offset_mode == 0) ? 0 : $urandom_range(0, 63);
       beat_count = (offset + row_size + BeatBytes - 1) / BeatBytes;
       bytes = new[beat_count * BeatBytes];
       foreach (bytes[i]) bytes[i] = 8'($urandom);
       elements = new[dim];
-      for (int e = 0; e < dim; e++) begin
-        logic [31:0] value;
-        int pick;
-        pick  = $urandom_range(0, 19);
-        value = $urandom;
-        if (format == RowFp32) begin
-          if (pick == 0) value = {1'($urandom), 8'hFF, 23'($urandom)};
-          else if (pick == 1) value = {1'($urandom), 8'h00, 23'($urandom)};
-          else if (pick == 2) value = {1'($urandom), 31'd0};
-          for (int k = 0; k < 4; k++) bytes[offset+4*e+k] = value[8*k+:8];
-          elements[e] = canon(value);
-        end else begin
-          if (pick == 0) value[14:10] = 5'h1F;
-          else if (pick == 1) value[14:10] = 5'h00;
-          for (int k = 0; k < 2; k++) bytes[offset+2*e+k] = value[8*k+:8];
-          elements[e] = (format == RowFp16) ? half_to_single(value[15:0]) :
-              canon({value[15:0], 16'd0});
+      scale = random_half();
+      bias = random_half();
+
+      // Place the scale and bias, then dequantize every code in float32
+      if (is_int(format)) begin
+        int tail;
+        tail = offset + data_bytes(format, dim);
+        {bytes[tail+1], bytes[tail]} = scale;
+        {bytes[tail+3], bytes[tail+2]} = bias;
+        for (int e = 0; e < dim; e++) begin
+          int code;
+          code = (format == RowInt8) ? int'(bytes[offset+e]) :
+            int'(bytes[offset+e/2] >> (4 * (e % 2))) % 16;
+          elements[e] = dequantize(code, scale, bias);
+          if (weighted[job]) elements[e] = model_mul(elements[e], weight);
         end
-        if (weighted[job]) elements[e] = model_mul(elements[e], weight);
+      end else begin
+        for (int e = 0; e < dim; e++) begin
+          logic [31:0] value;
+          int pick;
+          pick  = $urandom_range(0, 19);
+          value = $urandom;
+          if (format == RowFp32) begin
+            if (pick == 0) value = {1'($urandom), 8'hFF, 23'($urandom)};
+            else if (pick == 1) value = {1'($urandom), 8'h00, 23'($urandom)};
+            else if (pick == 2) value = {1'($urandom), 31'd0};
+            for (int k = 0; k < 4; k++) bytes[offset+4*e+k] = value[8*k+:8];
+            elements[e] = canon(value);
+          end else begin
+            if (pick == 0) value[14:10] = 5'h1F;
+            else if (pick == 1) value[14:10] = 5'h00;
+            for (int k = 0; k < 2; k++) bytes[offset+2*e+k] = value[8*k+:8];
+            elements[e] = (format == RowFp16) ? half_to_single(value[15:0]) :
+                canon({value[15:0], 16'd0});
+          end
+          if (weighted[job]) elements[e] = model_mul(elements[e], weight);
+        end
       end
       if ($urandom_range(0, 9) == 0) begin
         error_beat = $urandom_range(0, beat_count - 1);
       end
+
+      // Deliver the beat or two beats holding the scale and bias first
+      order = new[beat_count];
+      foreach (order[b]) order[b] = b;
+      if (is_int(format)) begin
+        int tail;
+        int first_tail;
+        int tail_beats;
+        tail = offset + data_bytes(format, dim);
+        first_tail = tail / BeatBytes;
+        tail_beats = (tail % BeatBytes > BeatBytes - 4) ? 2 : 1;
+        if (first_tail + tail_beats != beat_count) begin
+          $error("testbench: %0d tail beats from beat %0d in %0d", tail_beats, first_tail,
+                 beat_count);
+          errors++;
+        end
+        for (int b = 0; b < beat_count; b++) begin
+          order[b] = (b < tail_beats) ? first_tail + b : b - tail_beats;
+        end
+      end
+
       for (int b = 0; b < beat_count; b++) begin
         item.info = '0;
         item.info.kind = kind;
@@ -176,7 +251,7 @@ module tb_unpack;
         item.info.bag = BagW'(index * 7);
         item.info.pos = InChunkW'(index);
         item.info.weight = weight;
-        for (int k = 0; k < BeatBytes; k++) item.data[8*k+:8] = bytes[b*BeatBytes+k];
+        for (int k = 0; k < BeatBytes; k++) item.data[8*k+:8] = bytes[order[b]*BeatBytes+k];
         beats.push_back(item);
       end
     end else begin
@@ -377,7 +452,49 @@ module tb_unpack;
     weighted[3] = 1'b0;
     run_case("mixed B", 80);
 
+    // INT8 rows at the input rate: one line a cycle, plus the tail beat that opens each row
+    set_jobs(64, 64, 64, 64, RowInt8, RowInt8, RowInt8, RowInt8);
+    foreach (weighted[j]) weighted[j] = 1'b0;
+    gap_percent = 0;
+    backpressure_percent = 0;
+    odd_percent = 0;
+    offset_mode = 0;
+    run_case("rate INT8 D=64", 200);
+    if (cycles > 200 * ((64 + L - 1) / L + 1) + 30) begin
+      $error("rate INT8: %0d cycles, expected a line a cycle and one cycle a row", cycles);
+      total_errors++;
+    end
+
+    // INT8 and INT4 rows at any byte offset, with FP jobs interleaved
+    offset_mode = 1;
+    gap_percent = 15;
+    backpressure_percent = 25;
+    odd_percent = 10;
+    set_jobs(1, 1023, 17, 64, RowInt8, RowInt4, RowInt4, RowInt8);
+    weighted[0] = 1'b1;
+    weighted[1] = 1'b0;
+    weighted[2] = 1'b1;
+    weighted[3] = 1'b0;
+    run_case("int A", 120);
+    set_jobs(1024, 3, 125, 60, RowInt4, RowInt8, RowInt8, RowInt4);
+    weighted[0] = 1'b0;
+    weighted[1] = 1'b1;
+    weighted[2] = 1'b0;
+    weighted[3] = 1'b1;
+    run_case("int B", 120);
+    set_jobs(121, 57, 130, 63, RowInt4, RowFp16, RowInt8, RowFp32);
+    weighted[0] = 1'b1;
+    weighted[1] = 1'b0;
+    weighted[2] = 1'b1;
+    weighted[3] = 1'b1;
+    gap_percent = 0;
+    backpressure_percent = 10;
+    run_case("int and FP mixed", 200);
+
     // Reset in mid-traffic, then a clean run must see no trace of it
+    set_jobs(1024, 3, 100, 513, RowInt8, RowFp16, RowInt4, RowBf16);
+    gap_percent = 15;
+    backpressure_percent = 25;
     run_case("reset in traffic", 80, 300);
     run_case("after reset", 60);
 
