@@ -31,7 +31,9 @@ import os, sys
 path = sys.argv[1]
 lines = open(path).read().split("\n")
 old, new, line = os.environ["OLD"], os.environ["NEW"], int(os.environ["LINE"])
-spots = [i for i, text in enumerate(lines) if text.strip() == old]
+def squeeze(text):
+    return " ".join(text.split())
+spots = [i for i, text in enumerate(lines) if squeeze(text) == squeeze(old)]
 if not spots:
     sys.exit(1)
 spot = min(spots, key=lambda i: abs(i + 1 - line))
