@@ -1,0 +1,306 @@
+===============
+Ordering models
+===============
+
+Two Murphi models check the engine's ordering protocols. The first follows the
+messages between split, idx, the gathers, the reducers and merge, from the
+offset stream to the release of each bag. The second follows the update unit's
+row-hazard table cycle by cycle. Each model is explicit-state and exhaustive at
+the sizes given below, so every interleaving of those sizes is checked.
+
+Running the models
+==================
+
+You run both models with ``make model``, which calls ``model/run.sh``. The
+script installs the Debian package ``rumur`` if it is missing, generates a
+verifier for every ``model/*.m`` in ``build/model/``, compiles it with
+``cc -O2 -mcx16`` and runs it with a limit of five minutes. It prints one pass
+or fail line per model and exits non-zero if a model reports an error, does not
+build or runs past the limit. The verifier's output, with the trace of any
+error, is in ``build/model/NAME.log``. The target is not part of CI.
+
+The script generates both verifiers with strict deadlock detection, in which a
+state with no enabled rule is an error. The split and merge model has an idle
+rule that is enabled only once all work has finished and every resource has
+been returned, so a state in which work is left but nothing can move is
+reported as a deadlock. The hazard model's clock rule is always enabled, so its
+deadlock check is a liveness property instead.
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Rules fired
+     - Time
+     - Result
+   * - ``split_merge.m``
+     - 819,990
+     - 2,258,752
+     - 26 to 38 s
+     - pass
+   * - ``hazard.m``
+     - 257,256
+     - 2,152,260
+     - 64 to 75 s
+     - pass
+
+The times are the range of two runs on an eight-core machine that was shared
+with other work. The hazard model spends most of its time proving its liveness
+property.
+
+Split and merge
+===============
+
+``model/split_merge.m`` models the offset stream, split (admission, credits,
+slot grants, stops and skips), idx (fetch requests, the index block pool and
+ready reports), the gather and reducer of each chunk (index block consumption,
+error detection, drain) and merge (window processing, the partial stack,
+release and discard). A message is delivered as an assertion on the receiver's
+state, so a message that the receiver does not expect is an error.
+
+.. list-table:: Sizes
+   :header-rows: 1
+
+   * - Item
+     - Model
+     - Default build
+   * - jobs
+     - 2, in global order
+     - up to 8 in flight
+   * - chunk window
+     - 4 entries
+     - 256
+   * - reducers
+     - 2 with 2 slots each, a chunk takes a group of 2 slots
+     - 8 with 8 slots each
+   * - merge buffer
+     - 3 blocks, one block per partial
+     - 32,768 values
+   * - index pool
+     - 3 blocks, cap of 2 chunks without a slot, 2 blocks per chunk, a granted chunk holds up to 2
+     - 256 blocks, cap of 32, a granted chunk holds up to 4
+   * - first job
+     - up to 2 bags of 0, 1, 2 or 5 chunks
+     -
+   * - second job
+     - up to 1 bag of 0 to 2 chunks
+     -
+   * - chunks in all
+     - 6
+     -
+   * - row errors
+     - up to 2, an index read error in a bag's first chunk (seen by idx) or an out-of-range index in its last chunk (seen by the gather)
+     -
+   * - offset error
+     - optional, at the end of either job
+     -
+
+A merge buffer of 3 blocks is the floor for bags of 5 chunks (the stack holds
+at most 2 partials between chunks, plus one for the next chunk). Because a slot
+group fills a reducer, at most 2 chunks run at once while up to 3 are admitted,
+so chunks wait for slots, and the pool and cap limit chunks that wait.
+
+The model checks the following:
+
+* Every window entry is processed once, in window order, and the chunks of a
+  bag are processed in chunk order.
+* Bags are released in order, and a job emits exactly the bags before its first
+  faulting bag, with the status and error bag of the first error.
+* Every job has exactly one end entry, after its last chunk and before the next
+  job's first entry.
+* Window credits, merge block credits, written merge blocks, index pool blocks
+  and slot groups are conserved and never exceed their capacity.
+* A chunk without a slot holds only its first index block, and at most 2 such
+  chunks hold one.
+* Merge frees a chunk's credit only once the chunk is done and no reducer holds
+  it, and a drain always finds a free block.
+* Nothing deadlocks, and at the end every credit and block has been returned.
+
+The model leaves out the following. Rows, values and the arithmetic are not
+modeled, and a partial is counted in blocks, so which operand's blocks a
+combine frees, empty partials and partials of several blocks are left to the
+merge unit's tests and proofs. Reducers are interchangeable in the model,
+because the port and the load-based choice affect performance only. Bags of 3
+and 4 chunks, more than 2 bags in the second job, software abort, descriptor
+errors, ring errors and job slot reuse are not modeled. The offset stream is
+always ahead of split, which loses nothing because split's own admission may be
+delayed by any amount.
+
+Decisions for split, idx and merge
+----------------------------------
+
+Writing the model needed these rules. The RTL must follow them.
+
+* Admission writes the chunk's record into merge's window entry in the same
+  step that queues its fetch request, so merge always knows a chunk before the
+  chunk can drain.
+* The idx unit reports chunks ready in window order. A grant reaches idx and
+  the reducer in the same cycle, and from then on the chunk no longer counts
+  against the cap and may refill.
+* A chunk of a stopped job whose bag is after the stop's bag is skipped only
+  once idx has reported it ready. Ready chunks without a slot are skipped when
+  the stop arrives, and the others when their ready report arrives.
+* A skip frees the chunk's first index block at once through a free port of
+  the pool. It never waits in the fetch request queue. The skip also marks the
+  merge entry done.
+* Split takes a stop in the cycle the gather or idx raises it. There is no
+  queue on the stop path.
+* A chunk that meets a row error keeps consuming its index blocks (without
+  reads for the rest of its rows) and drains with its error flag, so its blocks
+  and slot group are returned like those of any other chunk.
+* An index read error on a chunk's first block is raised when idx reports the
+  chunk ready, before it has a slot. The chunk still runs, because its bag is
+  not after the stop's bag.
+* The end entry of a stopped job carries the earlier of the stop's bag and the
+  offset error's bag. Merge reports the first error it meets in window order.
+* Merge takes a physical block for a partial when the drain arrives, within the
+  credit that split took at admission.
+
+Hazard table
+============
+
+``model/hazard.m`` models the update pipeline one clock cycle per rule. The
+index stream presents indices in batch order. An index passes a bounds check
+stage and then a table stage, which claims the index's entry and issues the
+row and state reads, or parks the index at the tail of the entry's list in the
+shared parked store. The memory's read data and write responses arrive in any
+order and after any delay, chosen per cycle. When both write responses of an
+entry have arrived, the entry is released to its oldest parked index, which
+issues its reads in that cycle, or freed. The table stage holds its index while
+the parked store is full.
+
+.. list-table:: Sizes
+   :header-rows: 1
+
+   * - Item
+     - Model
+     - Default build
+   * - batch
+     - 5 indices, each row 0, 1, 2 or out of range
+     - up to 2^24
+   * - table
+     - 2 entries, entry = row mod 2, so rows 0 and 2 share entry 0
+     - 256 entries, hashed
+   * - parked store
+     - 2 places
+     - 64 entries
+   * - access errors
+     - at most 1, on a read or a write response
+     -
+
+The model keeps each row and each Adagrad state word as an update counter.
+Reads take their value when they issue, and writes become visible when their
+response arrives, which is the widest window a memory can give. The model
+checks the following:
+
+* An entry is claimed only while no other index owns it.
+* A write lands only if its row or state word has not changed since it was
+  read, so no update is lost.
+* Updates to one row land in batch order.
+* A parked index always waits behind a busy entry, and a free entry has no
+  parked index.
+* Without an access error every index before the first out-of-range index is
+  applied and none after it.
+* From every state the batch can complete (a liveness property).
+
+The model leaves out the arithmetic, the gradient read, the counting pass of
+mean mode, the zero bounds policy, the write port's own backpressure and the
+hash. The images after an access error are not checked, because the
+specification leaves them open.
+
+Decisions for update
+--------------------
+
+* The table stage reads the registered table and holds its index for one cycle
+  when the index's entry is released in that cycle.
+* An entry is released only when both its row and its state write responses
+  have arrived. The oldest parked index claims the entry in the same cycle.
+* The stall for a full parked store holds the table stage whether or not its
+  index would park.
+* After an out-of-range index in abort mode the stream stops, and every index
+  already in the table or parked still runs.
+* After a read or write error the stream stops and nothing new issues. A read
+  that returns later issues no writes, and the parked indices are dropped when
+  their entry is released.
+
+Counterexamples
+===============
+
+Each counterexample below was found by a model before the rule in the last
+column was in place. The rule is part of the specification, and the top-level
+test named in the first column repeats the case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 44 34
+
+   * - Case
+     - What went wrong
+     - Rule now in the specification
+   * - ``drain_before_admission``
+     - A bag of 3 chunks. Chunk 0's admission record waits in a queue to merge
+       while idx fetches its first block, split grants a slot and the reducer
+       drains the partial. Merge receives a drain for a window entry that it
+       has no record of.
+     - Admission writes merge's window entry in the step that queues the
+       fetch request.
+   * - ``skip_before_fetch``
+     - Bag 0 has 2 chunks and chunk 0 holds an out-of-range index, bag 1 has 1
+       chunk. The stop for bag 0 cancels bag 1's chunk while its fetch request
+       has not yet reached idx. The cancel reaches idx first, for an entry that
+       idx has not allocated.
+     - A chunk is skipped only once idx has reported it ready.
+   * - ``stop_after_completion``
+     - One bag of one chunk with an out-of-range index, and a second job. The
+       chunk drains, merge processes it and the job's end entry, and the job
+       completes. Only then does the stop reach split, where it would stop the
+       job that next holds the slot.
+     - Split takes a stop in the cycle it is raised, with no queue.
+   * - ``skip_release_deadlock``
+     - Bag 0 has 1 chunk with an out-of-range index and bag 1 has 2 chunks.
+       Bag 1's chunks hold their first blocks and fill the cap, and the next
+       job's chunk waits for the cap at the head of the fetch queue. The stop
+       skips bag 1's chunks, but their block releases queue behind that fetch,
+       which waits for exactly those blocks. Nothing moves again.
+     - A skip frees the first index block through the pool's own free port
+       and never queues behind fetch requests.
+   * - ``same_row_release``
+     - A batch in which every index names row 0. Index 1 reaches the table
+       stage in the cycle that index 0's last write response arrives. The
+       lookup sees the entry busy and parks index 1, while the release in the
+       same cycle sees an empty list and frees the entry. Index 2 then claims
+       the free entry and updates row 0 before index 1, which is never
+       released.
+     - The table stage holds its index for one cycle when the index's entry
+       is released in that cycle.
+
+The checks can fail
+===================
+
+Each check was shown to fail on a model with one rule broken on purpose. These
+runs are not part of ``make model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Rule broken
+     - What the model reports
+   * - merge discards an entry before it is done
+     - a drain lands in a window entry that has been retired or reused, and
+       the window hangs
+   * - a stop also skips chunks of the stop's own bag
+     - a skipped chunk is met before the job's first error, so the status and
+       position would be wrong
+   * - a merge buffer of 2 blocks for bags of 5 chunks
+     - deadlock
+   * - idx ignores the cap
+     - more chunks without a slot hold blocks than the cap allows
+   * - the oldest parked index is not the one released
+     - row updates out of batch order
+   * - no stall while the parked store is full
+     - an index parks into a full store
+   * - a release frees the entry without waking its parked index
+     - updates before the first failure are missing, and the batch never
+       completes
