@@ -52,6 +52,11 @@ module cur_idx_offs #(
     logic            last;   // last burst of the job
   } burst_t;
 
+  typedef struct packed {
+    logic                err;   // SLVERR or DECERR on this beat
+    logic [IdxDataW-1:0] data;
+  } read_beat_t;
+
   typedef enum logic [1:0] {
     TokElem  = 2'd0,
     TokEnd   = 2'd1,
@@ -265,49 +270,48 @@ module cur_idx_offs #(
   );
 
   // Buffer read data; a burst is used only once all its beats are in
-  logic                data_valid;
-  logic [IdxDataW-1:0] data;
-  logic                done_valid;
-  logic                done_err;
-  logic                error_acc_q;
+  // The error is kept per beat, because a failed beat stops the job at its own first entry.
+  localparam int unsigned DoneW = $clog2(Bursts + 1);
+
+  read_beat_t                read_beat;
+  read_beat_t                head_beat;
+  logic                      data_valid;
+  logic       [IdxDataW-1:0] data;
+  logic                      beat_err;
+  logic                      done_valid;
+  logic       [   DoneW-1:0] done_count_q;
+
+  assign read_beat.err  = r_i.resp[1];
+  assign read_beat.data = r_i.data;
 
   cur_fifo #(
-      .data_t(logic [IdxDataW-1:0]),
+      .data_t(read_beat_t),
       .Depth (DataBeats)
   ) u_data (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (r_valid_i),
       .in_ready_o (),
-      .in_data_i  (r_i.data),
+      .in_data_i  (read_beat),
       .out_valid_o(data_valid),
       .out_ready_i(beat_pop),
-      .out_data_o (data),
+      .out_data_o (head_beat),
       .count_o    ()
   );
+
+  assign data       = head_beat.data;
+  assign beat_err   = head_beat.err;
+
+  // Count bursts whose last beat is in
+  assign done_valid = (done_count_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      error_acc_q <= 1'b0;
-    end else if (r_valid_i) begin
-      error_acc_q <= r_i.last ? 1'b0 : (error_acc_q || r_i.resp[1]);
+      done_count_q <= '0;
+    end else begin
+      done_count_q <= done_count_q + DoneW'(r_valid_i && r_i.last) - DoneW'(burst_pop);
     end
   end
-
-  cur_fifo #(
-      .data_t(logic),
-      .Depth (Bursts)
-  ) u_done (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (r_valid_i && r_i.last),
-      .in_ready_o (),
-      .in_data_i  (error_acc_q || r_i.resp[1]),
-      .out_valid_o(done_valid),
-      .out_ready_i(burst_pop),
-      .out_data_o (done_err),
-      .count_o    ()
-  );
 
   // Consumer: one element or one end token a cycle
   logic                                in_burst_q;
@@ -378,7 +382,7 @@ module cur_idx_offs #(
         consume_job_pop           = 1'b1;
         kill_set[consume_job.seq] = 1'b1;
       end else if (burst_valid && done_valid && (burst.seq == consume_job.seq)) begin
-        if (done_err && !in_burst_q) begin
+        if (beat_err) begin
           token.kind                = TokError;
           token_valid               = 1'b1;
           consume_job_pop           = 1'b1;
@@ -559,6 +563,9 @@ module cur_idx_offs #(
 
   a_credit_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= CreditW'(DataBeats));
+
+  a_done_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_count_q <= DoneW'(Bursts));
 
   a_beat_has_burst :
   assert property (@(posedge clk_i) disable iff (!rst_ni) step |-> data_valid && burst_valid);
