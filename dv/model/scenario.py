@@ -63,6 +63,7 @@ class Scenario:
         self.notes = []
         self.row_beats = 0
         self.row_beats_exact = True
+        self.abortable = {}
 
     # Program primitives
     def cmd(self, *words):
@@ -128,6 +129,7 @@ class Scenario:
             self.mem.write(r.desc_base + m.DESC_BYTES * slot, job.descriptor())
             job.place(self.mem)
             result = m.evaluate(job, self.mem, self.error_ranges)
+            result = bus_error_result(job, result, self.error_ranges)
             if result.status == m.ST_OK:
                 self.row_beats += m.row_beats(job)
             elif result.status != m.ST_DESC:
@@ -164,6 +166,40 @@ class Scenario:
         r.cpl_head = r.cpl_tail
         self.write(ring_reg(ring, CPL_HEAD), r.cpl_head)
 
+    def submit_abortable(self, ring, jobs, doorbell=True):
+        """Submit jobs that software may abort, so the stream may end at any bag boundary."""
+        seg = self.segments[-1]
+        first = sum(1 for item in seg if item[0] == "J" and item[1] == ring)
+        start = len(seg)
+        results = self.submit(ring, jobs, doorbell)
+        for n in range(start, len(seg)):
+            if seg[n][0] == "J":
+                seg[n] = ("J", ring, 1)
+        for k, job in enumerate(jobs):
+            self.abortable[id(job)] = first + k
+        self.row_beats_exact = False
+        return results
+
+    def expect_aborted(self, ring, count, require=True):
+        """Wait for count records of abortable jobs and check each against the bags streamed."""
+        r = self.rings[ring]
+        target = (r.cpl_tail + count) % r.cpl_size
+        self.poll(ring_reg(ring, CPL_TAIL), target)
+        for _ in range(count):
+            job, result, slot = r.pending.pop(0)
+            self.cmd("CPLABORT", r.cpl_base + m.CPL_BYTES * r.cpl_tail, ring, self.abortable[id(job)],
+                     len(job.bags), slot, int(require))
+            r.cpl_tail = (r.cpl_tail + 1) % r.cpl_size
+            r.done += 1
+
+    def drop_record(self, ring):
+        """The next job's record is lost on a failed write, so CPL_TAIL stays."""
+        return self.rings[ring].pending.pop(0)
+
+    def slverr_clear(self):
+        self.error_ranges.clear()
+        self.cmd("ERRCLR")
+
     def check_stream_done(self):
         self.cmd("SINKDONE")
 
@@ -189,7 +225,8 @@ class Scenario:
                 f.write(f"S {n:x}\n")
                 for item in seg:
                     if item[0] == "J":
-                        f.write(f"J {item[1]:x}\n")
+                        flag = " 1" if len(item) > 2 and item[2] else ""
+                        f.write(f"J {item[1]:x}{flag}\n")
                     else:
                         _, ring, data, keep, last, user = item
                         f.write(f"B {ring:x} {data:0128x} {keep:016x} {last:x} {user:09x}\n")
@@ -224,3 +261,40 @@ def run_jobs(s, jobs, ring=0, ids=True):
     s.submit(ring, jobs)
     s.expect_records(ring, len(jobs))
     s.check_stream_done()
+
+
+def bus_error_result(job, result, ranges, beat=16):
+    """Cut a model result at the first index, weight or offset beat that answers with an error.
+
+    A failed offsets beat whose first entry of the job is offsets[k] stops at bag max(k - 1, 0),
+    position 0. A failed index or weight beat stops at the bag of the first position that it holds."""
+    def bad(addr):
+        first = addr & ~(beat - 1)
+        return any(first <= hi and lo <= first + beat - 1 for lo, hi in ranges)
+
+    cut = None
+    osz = 8 if job.offset64 else 4
+    for k in range(len(job.offsets)):
+        if bad(job.offsets_addr + osz * k):
+            cut = (max(k - 1, 0), 0)
+            break
+    isz = 8 if job.index64 else 4
+    for b in range(len(job.bags)):
+        if cut is not None and b >= cut[0]:
+            break
+        start, end = job.offsets[b], job.offsets[b + 1]
+        hit = None
+        for p in range(max(end - start, 0)):
+            q = start + p
+            if bad(job.indices_addr + isz * q) or (job.weights_en and bad(job.weights_addr + 4 * q)):
+                hit = (b, p)
+                break
+        if hit is not None:
+            cut = hit
+            break
+    if cut is None or result.status == m.ST_DESC:
+        return result
+    f, pos = cut
+    if result.status != m.ST_OK and (result.error_bag, result.error_pos) < (f, pos):
+        return result
+    return m.Result(m.ST_READ_ERROR, result.bags[:f], f, pos)

@@ -24,6 +24,7 @@ module tb_axis_sink #(
     logic [DataW/8-1:0] keep;
     logic               last;
     logic [UserW-1:0]   user;
+    bit                 abortable;
   } item_t;
 
   item_t       items          [    $];
@@ -32,6 +33,13 @@ module tb_axis_sink #(
   int unsigned received = 0;
   int          last_ring = -1;
   int          out_fd = 0;
+
+  // Jobs that may stop early at a bag boundary (software abort)
+  int unsigned jobs_entered   [Rings];
+  int unsigned cur_job_bags   [Rings];
+  bit          cur_abortable  [Rings];
+  bit          in_bag         [Rings];
+  int unsigned job_bags       [Rings] [int unsigned];
 
   // Load the expected stream
   initial begin
@@ -53,7 +61,7 @@ module tb_axis_sink #(
           if (kind == "S") void'($sscanf(line, "%s %h", kind, cur));
           else if (kind == "J") begin
             it = '{default: '0};
-            void'($sscanf(line, "%s %h", kind, it.ring));
+            if ($sscanf(line, "%s %h %h", kind, it.ring, it.abortable) < 3) it.abortable = 1'b0;
             it.seg = cur;
             it.job = 1'b1;
             items.push_back(it);
@@ -71,6 +79,7 @@ module tb_axis_sink #(
     end
     if ($value$plusargs("out=%s", path)) out_fd = $fopen(path, "w");
     foreach (ptr[r]) ptr[r] = 0;
+    clear_jobs();
     $display("TB: %0d expected stream items", items.size());
   end
 
@@ -82,8 +91,84 @@ module tb_axis_sink #(
   function automatic void skip_jobs(int unsigned r);
     seek(r);
     while (ptr[r] < items.size() && items[ptr[r]].job) begin
+      enter_job(r);
       ptr[r]++;
       seek(r);
+    end
+  endfunction
+
+  // Track the job that a ring's pointer has entered
+  function automatic void enter_job(int unsigned r);
+    cur_abortable[r] = items[ptr[r]].abortable;
+    cur_job_bags[r] = 0;
+    in_bag[r] = 1'b0;
+    jobs_entered[r]++;
+  endfunction
+
+  function automatic void clear_jobs();
+    for (int unsigned r = 0; r < Rings; r++) begin
+      jobs_entered[r] = 0;
+      cur_job_bags[r] = 0;
+      cur_abortable[r] = 1'b0;
+      in_bag[r] = 1'b0;
+      job_bags[r].delete();
+    end
+  endfunction
+
+  // Drop the expected beats left in the current job of a ring
+  function automatic void drop_rest(int unsigned r);
+    seek(r);
+    while (ptr[r] < items.size() && !items[ptr[r]].job) begin
+      ptr[r]++;
+      seek(r);
+    end
+  endfunction
+
+  // Close an abortable job whose stream ended at a bag boundary
+  function automatic bit close_aborted(int unsigned r);
+    if (!cur_abortable[r] || in_bag[r]) return 1'b0;
+    drop_rest(r);
+    cur_abortable[r] = 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Job n of a ring (counted from 0 in the segment) ended after exactly f bags
+  function automatic void end_job(int unsigned r, int unsigned n, int unsigned f);
+    int unsigned seen;
+    seen = job_bags[r].exists(n) ? job_bags[r][n] : 0;
+    if (n + 1 < jobs_entered[r]) begin
+      if (seen != f)
+        fail($sformatf("stream: ring %0d job %0d delivered %0d bags, record says %0d", r, n, seen, f
+             ));
+    end else if (n + 1 == jobs_entered[r]) begin
+      if (seen != f || in_bag[r])
+        fail($sformatf(
+             "stream: ring %0d job %0d delivered %0d bags%s, record says %0d",
+             r,
+             n,
+             seen,
+             in_bag[r] ? " and part of one" : "",
+             f
+             ));
+      drop_rest(r);
+      cur_abortable[r] = 1'b0;
+    end else if (n == jobs_entered[r]) begin
+      if (f != 0)
+        fail($sformatf("stream: ring %0d job %0d delivered no bag, record says %0d", r, n, f));
+      seek(r);
+      if (ptr[r] < items.size() && items[ptr[r]].job) begin
+        enter_job(r);
+        ptr[r]++;
+      end
+      drop_rest(r);
+      cur_abortable[r] = 1'b0;
+    end else begin
+      fail($sformatf(
+           "stream: ring %0d job %0d ended, but the stream has entered %0d jobs",
+           r,
+           n,
+           jobs_entered[r]
+           ));
     end
   endfunction
 
@@ -114,6 +199,8 @@ module tb_axis_sink #(
     item_t e;
     logic [DataW-1:0] mask;
     if (last_ring >= 0 && last_ring != int'(r) && !at_job_end(last_ring))
+      void'(close_aborted(last_ring));
+    if (last_ring >= 0 && last_ring != int'(r) && !at_job_end(last_ring))
       fail($sformatf("stream: beat of ring %0d inside a job of ring %0d", r, last_ring));
     last_ring = r;
     skip_jobs(r);
@@ -124,6 +211,11 @@ module tb_axis_sink #(
     end
     e = items[ptr[r]];
     ptr[r]++;
+    in_bag[r] = !tlast_i;
+    if (tlast_i) begin
+      cur_job_bags[r]++;
+      job_bags[r][jobs_entered[r]-1] = cur_job_bags[r];
+    end
     for (int unsigned j = 0; j < DataW / 8; j++) mask[8*j+:8] = {8{e.keep[j]}};
     if (((tdata_i ^ e.data) & mask) != 0 || tkeep_i != e.keep || tlast_i != e.last || tuser_i != e.user)
       fail($sformatf(
@@ -155,6 +247,7 @@ module tb_axis_sink #(
         seg = sink_seg;
         foreach (ptr[r]) ptr[r] = 0;
         last_ring = -1;
+        clear_jobs();
       end
       if (tvalid_i && tready_o) begin
         logic [DataW-1:0] kept;

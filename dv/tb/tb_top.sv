@@ -185,6 +185,40 @@ module tb_top;
     end
   end
 
+  // Beats and busy span of each row port
+  longint port_beats[Ports];
+  longint port_first[Ports];
+  longint port_last [Ports];
+  initial begin
+    for (int p = 0; p < Ports; p++) begin
+      port_beats[p] = 0;
+      port_first[p] = -1;
+      port_last[p]  = -1;
+    end
+  end
+  always @(posedge clk) begin
+    for (int p = 0; p < Ports; p++) begin
+      if (rst_n && row_rsp[p].r_valid && row_req[p].r_ready) begin
+        if (port_first[p] < 0) port_first[p] = cycle;
+        port_last[p] = cycle;
+        port_beats[p]++;
+      end
+    end
+  end
+
+  // Count descriptor reads and completion writes, for reset timing
+  longint desc_reads = 0;
+  longint cpl_writes = 0;
+  longint desc_mark = 0;
+  longint cpl_mark = 0;
+  always @(posedge clk) begin
+    if (rst_n && idx_req.ar_valid && idx_rsp.ar_ready && idx_req.ar.id == '0) desc_reads++;
+    if (rst_n && idx_req.aw_valid && idx_rsp.aw_ready) cpl_writes++;
+  end
+
+  // Fields of the last record checked with CPLABORT
+  logic [31:0] abort_bags = '0;
+
   // Read-port beat slots in use over the middle 80% of the row traffic
 
   function automatic int unsigned beat_slot_percent();
@@ -200,17 +234,21 @@ module tb_top;
   endfunction
 
   // APB4 master
+
+  // Drive the request with blocking writes one time unit after a clock edge. Verilator lost one
+  // of two nonblocking writes made in one time step (end of a transfer, start of the next).
   task automatic apb_xfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                           output logic [31:0] rdata, output logic err);
-    apb_req.psel <= 1'b1;
-    apb_req.penable <= 1'b0;
-    apb_req.pwrite <= write;
-    apb_req.paddr <= addr;
-    apb_req.pwdata <= wdata;
-    apb_req.pstrb <= '1;
-    apb_req.pprot <= '0;
+    #1;
+    apb_req.psel = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.pwrite = write;
+    apb_req.paddr = addr;
+    apb_req.pwdata = wdata;
+    apb_req.pstrb = '1;
+    apb_req.pprot = '0;
     @(posedge clk);
-    apb_req.penable <= 1'b1;
+    #1 apb_req.penable = 1'b1;
     forever begin
       @(negedge clk);
       if (apb_rsp.pready) begin
@@ -221,8 +259,9 @@ module tb_top;
       @(posedge clk);
     end
     @(posedge clk);
-    apb_req.psel <= 1'b0;
-    apb_req.penable <= 1'b0;
+    #1;
+    apb_req.psel = 1'b0;
+    apb_req.penable = 1'b0;
   endtask
 
   task automatic apb_write(input logic [11:0] addr, input logic [31:0] data);
@@ -241,6 +280,39 @@ module tb_top;
     logic [127:0] got;
     for (int unsigned j = 0; j < 16; j++) got[8*j+:8] = read_byte(addr + j);
     if (got !== expected) fail($sformatf("memory %h: expected %h, found %h", addr, expected, got));
+  endfunction
+
+  // Record of a job that software aborted: its status and the bags the stream delivered
+  function automatic void check_abort_record(addr_t addr, int unsigned ring, int unsigned job,
+                                             int unsigned bag_count, logic [15:0] desc_index,
+                                             bit require_abort);
+    logic [127:0] rec;
+    logic [  7:0] status;
+    logic [ 31:0] emitted;
+    logic [ 31:0] error_bag;
+    logic [ 31:0] error_pos;
+    for (int unsigned j = 0; j < 16; j++) rec[8*j+:8] = read_byte(addr + j);
+    status = rec[7:0];
+    emitted = rec[63:32];
+    error_bag = rec[95:64];
+    error_pos = rec[127:96];
+    $display("TB: ring %0d job %0d record status %h, %0d of %0d bags emitted", ring, job, status,
+             emitted, bag_count);
+    if (rec[31:16] != desc_index || rec[15:8] != 8'h00)
+      fail($sformatf("record %h: descriptor index or flags wrong in %h", addr, rec));
+    if (status == 8'h06) begin
+      if (emitted >= bag_count || error_bag != emitted || error_pos != 0)
+        fail($sformatf("record %h: abort record %h inconsistent for %0d bags", addr, rec, bag_count
+             ));
+    end else if (status == 8'h00 && !require_abort) begin
+      if (emitted != bag_count || error_bag != 0 || error_pos != 0)
+        fail($sformatf("record %h: OK record %h for %0d bags", addr, rec, bag_count));
+    end else begin
+      fail($sformatf(
+           "record %h: status %h, expected %s", addr, status, require_abort ? "06" : "00 or 06"));
+    end
+    abort_bags = emitted;
+    sink.end_job(ring, job, emitted);
   endfunction
 
   // Test program
@@ -381,6 +453,44 @@ module tb_top;
           @(negedge clk);
           if (irq !== a[Rings-1:0]) fail($sformatf("irq_o is %b, expected %b", irq, a[Rings-1:0]));
         end
+        "ERRCLR": begin
+          err_lo.delete();
+          err_hi.delete();
+        end
+        "EVMARK": begin
+          desc_mark = desc_reads;
+          cpl_mark  = cpl_writes;
+        end
+        "WAITEV": begin
+          void'($sscanf(line, "%s %h %h", cmd, a, b));
+          start = cycle;
+          forever begin
+            @(negedge clk);
+            if (a == 0 ? desc_reads > desc_mark : cpl_writes > cpl_mark) break;
+            if (cycle - start > longint'(b)) begin
+              fail($sformatf(
+                   "waited %0d cycles for a %s", b, a == 0 ? "descriptor read" : "completion write"
+                   ));
+              break;
+            end
+          end
+        end
+        "CPLABORT": begin
+          void'($sscanf(line, "%s %h %h %h %h %h %h", cmd, a, b, c, d, e, wide));
+          check_abort_record(a, b[1:0], c[31:0], d[31:0], e[15:0], wide[0]);
+        end
+        "RF": begin
+          void'($sscanf(line, "%s %h", cmd, a));
+          apb_read(a[11:0], rdata, err);
+          if (err || rdata != abort_bags)
+            fail($sformatf(
+                 "APB read %h: expected the record's bag %h, read %h, PSLVERR %b",
+                 a[11:0],
+                 abort_bags,
+                 rdata,
+                 err
+                 ));
+        end
         "END": break;
         default: fail($sformatf("unknown program command '%s'", cmd));
       endcase
@@ -389,6 +499,15 @@ module tb_top;
     repeat (10) @(posedge clk);
     $display("METRIC row_beats %0d", row_beats);
     $display("METRIC beat_slot_pct %0d", beat_slot_percent());
+    for (int p = 0; p < Ports; p++) begin
+      $display("METRIC port%0d_beats %0d", p, port_beats[p]);
+      if (port_last[p] >= port_first[p] && port_first[p] >= 0)
+        $display(
+            "METRIC port%0d_busy_pct %0d",
+            p,
+            port_beats[p] * 100 / (port_last[p] - port_first[p] + 1)
+        );
+    end
     if (errors == 0)
       $display("TB PASS: %0d steps, %0d cycles, %0d output beats", steps, cycle, sink.received);
     else $display("TB FAIL: %0d errors", errors);

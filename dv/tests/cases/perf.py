@@ -1,0 +1,94 @@
+# Throughput of the stated targets at other chunk sizes, index widths and reducer loads
+
+import sls_model as m
+from scenario import BUILDS, random_bags
+
+SLOT_LABEL = "read-port beat slots carrying data"
+
+
+def _target1_job(s, **kw):
+    rows = 16384
+    return s.job(bags=random_bags(s.rng, 400, 1, 160, rows), dim=64, rows=rows, row_fmt=m.ROW_FP16,
+                 **kw)
+
+
+def _run_measured(s, job, metric, limit, op=">=", max_cycles=400000):
+    s.memory_timing(400, 400, 0, 0, 0)
+    s.tready(100)
+    s.setup_ring(0, desc_size=2, cpl_size=2)
+    s.metrics[metric] = dict(label=SLOT_LABEL, op=op, limit=limit, unit="%")
+    s.submit(0, [job])
+    s.expect_records(0, 1)
+    s.check_stream_done()
+    s.max_cycles = max_cycles
+
+
+def target1_c256(s):
+    _run_measured(s, _target1_job(s, log2_chunk=8), "beat_slot_pct", 90)
+
+
+def target1_index64(s):
+    """64-bit indices and FP32 weights: the index port bounds the rows to 67% of the beat slots."""
+    _run_measured(s, _target1_job(s, log2_chunk=4, index64=True, pool=m.POOL_WEIGHTED),
+                  "beat_slot_pct", 67, op="<=")
+
+
+def target1_index64_c256(s):
+    _run_measured(s, _target1_job(s, log2_chunk=8, index64=True, pool=m.POOL_WEIGHTED),
+                  "beat_slot_pct", 67, op="<=")
+
+
+def target2_c16(s):
+    s.memory_timing(400, 400, 0, 0, 0)
+    s.tready(100)
+    rows = 8192
+    bags = random_bags(s.rng, 2048, 1, 40, rows)
+    bags.insert(1024, [int(i) for i in s.rng.integers(0, rows, 65536)])
+    s.setup_ring(0, desc_size=2, cpl_size=2)
+    job = s.job(bags=bags, dim=64, rows=rows, log2_chunk=4)
+    beats = m.row_beats(job)
+    limit = int(1.2 * beats / 4 + 2000)
+    s.metrics["long_bag_cycles"] = dict(label=f"job of {beats} row beats at C = 16", op="<=", limit=limit)
+    s.cmd("MARK")
+    s.submit(0, [job])
+    s.expect_records(0, 1)
+    s.cmd("ELAPSED", "long_bag_cycles")
+    s.check_stream_done()
+    s.max_cycles = 4 * limit + 20000
+
+
+def round_robin_ports(s):
+    """Each port's second reducer holds two chunks and its first reducer one chunk of the same work.
+
+    Single-chunk bags of C rows go to the first reducer of every port, then bags of C / 2 rows go
+    twice to each idle second reducer, which holds the least work each time. A row is sized at
+    half of its port's beat rate for one reducer and spans more accumulator lines than the adder
+    latency, so one chunk keeps its reducer busy."""
+    cfg = BUILDS[s.build]
+    rows = 16384
+    if cfg["lanes"] == 16:
+        fmt, dim = m.ROW_FP16, 256
+    else:
+        fmt, dim = m.ROW_FP32, 64
+    chunk = 1024
+    bags = []
+    for _ in range(cfg["reducers"] // 2):
+        bags.append([int(i) for i in s.rng.integers(0, rows, chunk)])
+    for _ in range(cfg["reducers"]):
+        bags.append([int(i) for i in s.rng.integers(0, rows, chunk // 2)])
+    job = s.job(bags=bags, dim=dim, rows=rows, row_fmt=fmt, log2_chunk=10)
+    _run_measured(s, job, "beat_slot_pct", 90)
+
+
+TESTS = [
+    dict(name="target1_c256", builds=["default"], seed=51, build=target1_c256,
+         doc="target 1 workload at C = 256 against 90% of beat slots"),
+    dict(name="target1_index64", builds=["default"], seed=52, build=target1_index64,
+         doc="target 1 workload with 64-bit indices and FP32 weights against the stated 67% bound"),
+    dict(name="target1_index64_c256", builds=["default"], seed=55, build=target1_index64_c256,
+         doc="as target1_index64 at C = 256, where the index port is the only bound"),
+    dict(name="target2_c16", builds=["default"], seed=53, build=target2_c16,
+         doc="target 2 workload at C = 16 against 1.2 x beats / 4 + 2,000"),
+    dict(name="round_robin_ports", builds=["default", "reduced"], seed=54, build=round_robin_ports,
+         doc="two of each port's three chunks on one reducer: beat slots and per-port beats"),
+]
