@@ -25,9 +25,13 @@ module cur_fp_add (
   logic            swap;
   logic [    31:0] greater;
   logic [    30:0] lesser;
+  logic [ExpW-1:0] a_exp;
+  logic [ExpW-1:0] b_exp;
+  logic [  ExpW:0] a_minus_b;
+  logic [ExpW-1:0] b_minus_a;
   logic [ExpW-1:0] greater_exp;
-  logic [ExpW-1:0] lesser_exp;
   logic [ExpW-1:0] exp_diff;
+  logic            near;
 
   assign a_nan = (a_i[30:23] == '1) && (a_i[22:0] != '0);
   assign b_nan = (b_i[30:23] == '1) && (b_i[22:0] != '0);
@@ -38,9 +42,15 @@ module cur_fp_add (
   assign lesser = swap ? a_i[30:0] : b_i[30:0];
 
   // Subnormals take the minimum exponent with no hidden bit
-  assign greater_exp = (greater[30:23] == '0) ? ExpW'(1) : greater[30:23];
-  assign lesser_exp = (lesser[30:23] == '0) ? ExpW'(1) : lesser[30:23];
-  assign exp_diff = greater_exp - lesser_exp;
+  assign a_exp = (a_i[30:23] == '0) ? ExpW'(1) : a_i[30:23];
+  assign b_exp = (b_i[30:23] == '0) ? ExpW'(1) : b_i[30:23];
+
+  // Take both exponent differences beside the magnitude compare, which then only selects
+  assign a_minus_b = {1'b0, a_exp} - {1'b0, b_exp};
+  assign b_minus_a = b_exp - a_exp;
+  assign greater_exp = swap ? b_exp : a_exp;
+  assign exp_diff = swap ? b_minus_a : a_minus_b[ExpW-1:0];
+  assign near = (a_i[31] != b_i[31]) && ((a_minus_b[ExpW:1] == '0) || (a_minus_b == '1));
 
   logic            s1_special;
   logic [    31:0] s1_special_value;
@@ -51,6 +61,7 @@ module cur_fp_add (
   logic [ManW-1:0] s1_greater_man;
   logic [ManW-1:0] s1_lesser_man;
   logic [ExpW-1:0] s1_shift;
+  logic            s1_near;
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
@@ -64,6 +75,7 @@ module cur_fp_add (
       s1_greater_man <= {greater[30:23] != '0, greater[22:0]};
       s1_lesser_man <= {lesser[30:23] != '0, lesser[22:0]};
       s1_shift <= exp_diff;
+      s1_near <= near;
     end
   end
 
@@ -78,6 +90,14 @@ module cur_fp_add (
   assign sticky       = shifted[ManW-1:0] != '0;
   assign aligned      = {shifted[ExtW+ManW-1:ManW+1], shifted[ManW] | sticky};
 
+  // Subtract early on the near path, where the exponents differ by at most one and
+  // cancellation can be deep, so that its leading zeros are counted beside the far add.
+  logic [ExtW-1:0] near_lesser;
+  logic [SumW-1:0] near_difference;
+
+  assign near_lesser = {s1_lesser_man, 3'b000} >> s1_shift[0];
+  assign near_difference = {1'b0, s1_greater_man, 3'b000} - {1'b0, near_lesser};
+
   logic            s2_special;
   logic [    31:0] s2_special_value;
   logic            s2_sign;
@@ -86,33 +106,49 @@ module cur_fp_add (
   logic [ExpW-1:0] s2_exp;
   logic [ExtW-1:0] s2_greater;
   logic [ExtW-1:0] s2_lesser;
+  logic            s2_near;
+  logic [SumW-1:0] s2_near_difference;
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      s2_special       <= s1_special;
-      s2_special_value <= s1_special_value;
-      s2_sign          <= s1_sign;
-      s2_subtract      <= s1_subtract;
-      s2_both_negative <= s1_both_negative;
-      s2_exp           <= s1_exp;
-      s2_greater       <= {s1_greater_man, 3'b000};
-      s2_lesser        <= aligned;
+      s2_special         <= s1_special;
+      s2_special_value   <= s1_special_value;
+      s2_sign            <= s1_sign;
+      s2_subtract        <= s1_subtract;
+      s2_both_negative   <= s1_both_negative;
+      s2_exp             <= s1_exp;
+      s2_greater         <= {s1_greater_man, 3'b000};
+      s2_lesser          <= aligned;
+      s2_near            <= s1_near;
+      s2_near_difference <= near_difference;
     end
   end
 
-  // Add and count leading zeros
+  // Add, and pick the normalizing shift of either path
   logic [SumW-1:0] sum;
-  logic [ LzW-1:0] leading;
+  logic [ LzW-1:0] near_leading;
+  logic [ LzW-1:0] near_shift;
+  logic            far_shift;
+  logic [ LzW-1:0] left_shift;
 
   assign sum = s2_subtract ? ({1'b0, s2_greater} - {1'b0, s2_lesser}) :
       ({1'b0, s2_greater} + {1'b0, s2_lesser});
 
   always_comb begin
-    leading = LzW'(SumW);
+    near_leading = LzW'(SumW);
     for (int i = 0; i < SumW; i++) begin
-      if (sum[i]) leading = LzW'(SumW - 1 - i);
+      if (s2_near_difference[i]) near_leading = LzW'(SumW - 1 - i);
     end
   end
+
+  // Stop at the minimum exponent so that subnormal results stay exact
+  assign near_shift = ({2'b00, s2_exp} <= (ExpW + 2)'(near_leading - 1'b1)) ?
+      LzW'(s2_exp - 1'b1) : LzW'(near_leading - 1'b1);
+
+  // A far sum keeps its leading one in the top three places unless both operands are
+  // subnormal, and then the exponent is already the minimum.
+  assign far_shift = !sum[SumW-2] && (s2_exp != ExpW'(1));
+  assign left_shift = s2_near ? near_shift : LzW'(far_shift);
 
   logic            s3_special;
   logic [    31:0] s3_special_value;
@@ -120,7 +156,7 @@ module cur_fp_add (
   logic            s3_zero_sign;
   logic [ExpW-1:0] s3_exp;
   logic [SumW-1:0] s3_sum;
-  logic [ LzW-1:0] s3_leading;
+  logic [ LzW-1:0] s3_left_shift;
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
@@ -130,14 +166,13 @@ module cur_fp_add (
       s3_zero_sign     <= s2_both_negative;
       s3_exp           <= s2_exp;
       s3_sum           <= sum;
-      s3_leading       <= leading;
+      s3_left_shift    <= left_shift;
     end
   end
 
   // Normalize and round to nearest even
   logic [SumW-1:0] normalized;
   logic [ExpW+1:0] exp_norm;
-  logic [ LzW-1:0] left_shift;
   logic            sticky_out;
   logic [    30:0] packed_mag;
   logic            round_up;
@@ -146,22 +181,13 @@ module cur_fp_add (
   logic [    31:0] result;
 
   always_comb begin
-    left_shift = '0;
-    sticky_out = 1'b0;
-    normalized = s3_sum;
-    exp_norm   = {2'b00, s3_exp};
     if (s3_sum[SumW-1]) begin
       // Shift a carry out back down, folding the lost bit into sticky
       normalized = {1'b0, s3_sum[SumW-1:2], s3_sum[1] | s3_sum[0]};
       exp_norm   = {2'b00, s3_exp} + 1'b1;
     end else begin
-      // Stop at the minimum exponent so that subnormal results stay exact
-      left_shift = s3_leading - 1'b1;
-      if ({2'b00, s3_exp} <= (ExpW + 2)'(left_shift)) begin
-        left_shift = LzW'(s3_exp - 1'b1);
-      end
-      normalized = s3_sum << left_shift;
-      exp_norm   = {2'b00, s3_exp} - (ExpW + 2)'(left_shift);
+      normalized = s3_sum << s3_left_shift;
+      exp_norm   = {2'b00, s3_exp} - (ExpW + 2)'(s3_left_shift);
     end
     sticky_out = normalized[1] | normalized[0];
   end

@@ -82,10 +82,19 @@ module cur_post #(
   localparam int unsigned SigW = 25;
   localparam int unsigned FracBits = 25;
   localparam int unsigned RecipLat = FracBits + 2;
+  localparam int unsigned CopyLat = 1;
+  localparam int unsigned LineLat = RecipLat + CopyLat;
   localparam int unsigned MulLat = 3;
-  localparam int unsigned MeanLat = RecipLat + MulLat;
+  localparam int unsigned MeanLat = LineLat + MulLat;
   localparam int unsigned DelayWords = 32;
   localparam int unsigned DelayW = $clog2(DelayWords);
+  // Reciprocal copies, each for a group of lanes
+  localparam int unsigned GroupLanes = 4;
+  localparam int unsigned Groups = (L + GroupLanes - 1) / GroupLanes;
+  // Delay line slices of five 46-bit register-file columns, each with its own pointers
+  localparam int unsigned DelayBits = LineBits + MetaW;
+  localparam int unsigned SliceBits = 5 * 46;
+  localparam int unsigned Slices = (DelayBits + SliceBits - 1) / SliceBits;
   localparam logic [31:0] FpOne = 32'h3F80_0000;
 
   // Mean: lines of mean jobs are scaled by fl(1/count). Other lines skip the pipeline
@@ -196,33 +205,59 @@ module cur_post #(
     end
   end
 
-  // Hold the lines in a RAM for the reciprocal latency
-  logic   [        DelayW-1:0] write_ptr_q;
-  logic   [LineBits+MetaW-1:0] delayed;
-  stage_t                      delayed_meta;
-  stage_t                      meta_q       [MulLat];
-  logic   [      LineBits-1:0] scaled;
+  // Copy the reciprocal once per group of lanes, so that no register drives every multiplier.
+  // The copies are kept apart in synthesis, since equal registers would otherwise be joined.
+  (* keep *) logic [Groups-1:0][31:0] recip_copy_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int unsigned group = 0; group < Groups; group++) recip_copy_q[group] <= recip_q;
+    end
+  end
+
+  // Hold the lines in a RAM until the reciprocal copies are ready. Every slice of the RAM has
+  // its own write and read pointers, kept apart in synthesis, so that no pointer drives the
+  // address pins of every macro, and the read pointer needs no subtraction.
+  logic   [DelayBits-1:0]             delay_wdata;
+  logic   [DelayBits-1:0]             delayed;
+  stage_t                             delayed_meta;
+  stage_t                             meta_q       [MulLat];
+  logic   [ LineBits-1:0]             scaled;
+
+  (* keep *)logic   [   Slices-1:0][DelayW-1:0] write_ptr_q;
+  (* keep *)logic   [   Slices-1:0][DelayW-1:0] read_ptr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_ptr_q <= '0;
+      read_ptr_q  <= {Slices{DelayW'(DelayWords - LineLat + 1)}};
     end else if (advance) begin
-      write_ptr_q <= write_ptr_q + 1'b1;
+      for (int unsigned slice = 0; slice < Slices; slice++) begin
+        write_ptr_q[slice] <= write_ptr_q[slice] + 1'b1;
+        read_ptr_q[slice]  <= read_ptr_q[slice] + 1'b1;
+      end
     end
   end
 
-  cur_ram_1r1w #(
-      .Words(DelayWords),
-      .Width(LineBits + MetaW)
-  ) u_delay (
-      .clk_i       (clk_i),
-      .write_i     (advance),
-      .write_addr_i(write_ptr_q),
-      .wdata_i     ({input_meta, pooled_data_i}),
-      .read_i      (advance),
-      .read_addr_i (write_ptr_q - DelayW'(RecipLat - 1)),
-      .rdata_o     (delayed)
-  );
+  assign delay_wdata = {input_meta, pooled_data_i};
+
+  for (genvar slice = 0; slice < Slices; slice++) begin : g_delay
+    localparam int unsigned Low = slice * SliceBits;
+    localparam int unsigned Width = (DelayBits - Low < SliceBits) ? DelayBits - Low : SliceBits;
+
+    cur_ram_1r1w #(
+        .Words(DelayWords),
+        .Width(Width)
+    ) u_delay (
+        .clk_i       (clk_i),
+        .write_i     (advance),
+        .write_addr_i(write_ptr_q[slice]),
+        .wdata_i     (delay_wdata[Low+:Width]),
+        .read_i      (advance),
+        .read_addr_i (read_ptr_q[slice]),
+        .rdata_o     (delayed[Low+:Width])
+    );
+  end
 
   assign delayed_meta = delayed[LineBits+:MetaW];
 
@@ -238,7 +273,7 @@ module cur_post #(
         .clk_i(clk_i),
         .en_i (advance),
         .a_i  (delayed[lane*32+:32]),
-        .b_i  (recip_q),
+        .b_i  (recip_copy_q[lane/GroupLanes]),
         .y_o  (scaled[lane*32+:32])
     );
   end
@@ -407,6 +442,14 @@ module cur_post #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       advance && mean_valid_q[FracBits] && !unit_q[FracBits] && !exact_q[FracBits]
       |-> rounded[24] || rounded[23]);
+  a_delay_distance :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_ptr_q[0] - read_ptr_q[0] == DelayW'(LineLat - 1));
+  for (genvar slice = 1; slice < Slices; slice++) begin : g_slice_checks
+    a_slice_pointers :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        write_ptr_q[slice] == write_ptr_q[0] && read_ptr_q[slice] == read_ptr_q[0]);
+  end
   a_bypass_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pooled_valid_i && bypass |-> !mean_valid);
   a_pooled_stable :
