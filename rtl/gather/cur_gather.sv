@@ -25,6 +25,7 @@ module cur_gather #(
   localparam int unsigned PageBits = 12;
   localparam int unsigned BeatBits = 6;
   localparam int unsigned RowBytesW = DimW + 3;
+  localparam int unsigned JobIdxW = (Cfg.jobs > 1) ? $clog2(Cfg.jobs) : 1;
 
   // Fields that ride along unchanged
   typedef struct packed {
@@ -48,40 +49,177 @@ module cur_gather #(
     tag_t                      tag;
   } pend_t;
 
-  // Serialize the quad, one entry a cycle
+  // Hold two quads per reducer of the port and take their entries in turn
+  // The reorder buffer delivers in issue order, so whole chunks issued back to back leave one
+  // reducer idle behind the other and run rows of one slot into the adder interlock. Each reducer
+  // is also paced to the lines it can take, so the index side keeps several chunks open.
   // An entry enters the pipeline only with room reserved in the split queue, so no stage ever stalls.
-  quad_t                           quad_q;
-  logic                            quad_valid_q;
-  logic  [                    1:0] entry_q;
-  logic                            entry_last;
-  logic                            take;
-  logic                            credit_ok;
-  logic  [            CreditW-1:0] inflight_q;
-  logic  [$clog2(FifoDepth+1)-1:0] fifo_count;
+  localparam int unsigned Locals = (Cfg.reducers >= Cfg.ports) ?
+      (Cfg.reducers + Cfg.ports - 1) / Cfg.ports : 1;
+  localparam int unsigned Ways = 2;
+  localparam int unsigned WayW = $clog2(Ways);
+  localparam int unsigned Holders = Ways * Locals;
+  localparam int unsigned HolderW = $clog2(Holders);
+  localparam int unsigned LocalW = (Locals > 1) ? $clog2(Locals) : 1;
+  localparam int unsigned PortShift = $clog2(Cfg.ports);
+  localparam int unsigned LanesW = $clog2(Cfg.lanes);
+  localparam int unsigned LinesW = LineW + 1;
+  localparam int unsigned PaceW = LinesW + 2;
+  localparam int unsigned LinePace = 16;
+  localparam int unsigned BeatPace = 16;
+  // The reducer interlock spaces two rows of one slot by six cycles, however short the rows
+  localparam int unsigned SlotSpacing = 6;
 
-  assign entry_last   = ({1'b0, entry_q} == quad_q.count - 3'd1);
-  assign credit_ok    = (inflight_q + CreditW'(fifo_count)) < CreditW'(FifoDepth);
-  assign take         = quad_valid_q && credit_ok;
-  assign quad_ready_o = !quad_valid_q || (take && entry_last);
+  quad_t [            Holders-1:0]             hold_q;
+  logic  [            Holders-1:0]             hold_valid_q;
+  logic  [            Holders-1:0][       1:0] hold_entry_q;
+  logic  [            Holders-1:0][LinesW-1:0] hold_lines_q;
+  logic  [            Holders-1:0][BeatBits:0] hold_beats_q;
+  logic  [             Locals-1:0][ PaceW-1:0] line_pace_q;
+  logic  [              PaceW-1:0]             beat_pace_q;
+  logic  [             Locals-1:0][ SlotW-1:0] last_slot_q;
+  logic  [             LinesW-1:0]             take_cost;
+  logic  [            Holders-1:0]             hold_req;
+  logic  [            HolderW-1:0]             hold_index;
+  quad_t                                       pick_quad;
+  logic  [                    1:0]             entry_q;
+  logic                                        entry_last;
+  logic                                        take;
+  logic                                        credit_ok;
+  logic  [            CreditW-1:0]             inflight_q;
+  logic  [$clog2(FifoDepth+1)-1:0]             fifo_count;
+
+  // Place an arriving quad among its reducer's quads, never beside its own chunk
+  logic  [             LocalW-1:0]             in_local;
+  logic  [            HolderW-1:0]             in_base;
+  logic  [               Ways-1:0]             in_free;
+  logic  [               Ways-1:0]             in_same;
+  logic  [               WayW-1:0]             in_way;
+  logic                                        in_take;
+  logic  [            HolderW-1:0]             in_holder;
+  logic  [             LinesW-1:0]             in_lines;
+  logic  [             BeatBits:0]             in_beats;
+  logic  [          RowBytesW-1:0]             in_row_bytes;
+
+  assign in_local = (Cfg.reducers >= Cfg.ports) ? LocalW'(quad_i.reducer >> PortShift) : '0;
+  assign in_base  = HolderW'(in_local) << WayW;
+
+  always_comb begin
+    in_way = '0;
+    for (int k = Ways - 1; k >= 0; k--) begin
+      in_free[k] = !hold_valid_q[in_base+HolderW'(k)];
+      in_same[k] = hold_valid_q[in_base+HolderW'(k)] &&
+          (hold_q[in_base+HolderW'(k)].slot == quad_i.slot);
+      if (in_free[k]) in_way = WayW'(k);
+    end
+  end
+
+  assign in_take = quad_valid_i && (in_free != '0) && (in_same == '0);
+  assign in_holder = in_base + HolderW'(in_way);
+  assign quad_ready_o = in_take;
+  assign in_row_bytes = row_bytes(
+      job_table_i[JobIdxW'(quad_i.job)].desc.row_fmt, job_table_i[JobIdxW'(quad_i.job)].desc.dim
+  );
+  assign in_lines = LinesW'((job_table_i[JobIdxW'(quad_i.job)].desc.dim + DimW'(Cfg.lanes - 1)) >> LanesW);
+  assign in_beats = (BeatBits + 1)'((in_row_bytes + RowBytesW'(RowBeatBytes - 1)) >> BeatBits);
+
+  // Rotate over held quads whose reducer has pace left
+  always_comb begin
+    for (int h = 0; h < Holders; h++) begin
+      hold_req[h] = hold_valid_q[h] && !line_pace_q[h>>WayW][PaceW-1];
+    end
+  end
+
+  // Rotate over reducers, then over each reducer's own quads
+  logic [Locals-1:0]           local_req;
+  logic [Locals-1:0]           local_pick;
+  logic [LocalW-1:0]           local_index;
+  logic [Locals-1:0][WayW-1:0] way_index;
+
+  for (genvar l = 0; l < Locals; l++) begin : g_local
+    assign local_req[l] = hold_req[l*Ways+:Ways] != '0;
+
+    cur_rr_arb #(
+        .N(Ways)
+    ) u_way_arb (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .req_i    (hold_req[l*Ways+:Ways]),
+        .advance_i(take && local_pick[l]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .grant_o  (),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .index_o  (way_index[l])
+    );
+  end
+
+  cur_rr_arb #(
+      .N(Locals)
+  ) u_local_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (local_req),
+      .advance_i(take),
+      .grant_o  (local_pick),
+      .index_o  (local_index)
+  );
+
+  assign hold_index = HolderW'({local_index, way_index[local_index]});
+
+  assign credit_ok  = (inflight_q + CreditW'(fifo_count)) < CreditW'(FifoDepth);
+  assign take       = (hold_req != '0) && credit_ok && !beat_pace_q[PaceW-1];
+  assign pick_quad  = hold_q[hold_index];
+  assign entry_q    = hold_entry_q[hold_index];
+  assign entry_last = ({1'b0, entry_q} == pick_quad.count - 3'd1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      quad_valid_q <= 1'b0;
-      entry_q      <= '0;
+      hold_valid_q <= '0;
+      hold_entry_q <= '0;
     end else begin
-      if (quad_valid_i && quad_ready_o) begin
-        quad_valid_q <= 1'b1;
-        entry_q      <= '0;
-      end else if (take) begin
-        quad_valid_q <= !entry_last;
-        entry_q      <= entry_q + 2'd1;
+      if (take) begin
+        hold_entry_q[hold_index] <= entry_q + 2'd1;
+        if (entry_last) hold_valid_q[hold_index] <= 1'b0;
+      end
+      if (in_take) begin
+        hold_valid_q[in_holder] <= 1'b1;
+        hold_entry_q[in_holder] <= '0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (quad_valid_i && quad_ready_o) begin
-      quad_q <= quad_i;
+    if (in_take) begin
+      hold_q[in_holder]       <= quad_i;
+      hold_lines_q[in_holder] <= in_lines;
+      hold_beats_q[in_holder] <= in_beats;
+    end
+  end
+
+  // Earn one line a cycle per reducer and one beat a cycle for the port, spend them per entry
+  always_comb begin
+    take_cost = hold_lines_q[hold_index];
+    if ((pick_quad.slot == last_slot_q[local_index]) && (take_cost < LinesW'(SlotSpacing))) begin
+      take_cost = LinesW'(SlotSpacing);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_pace_q <= {Locals{PaceW'(LinePace)}};
+      beat_pace_q <= PaceW'(BeatPace);
+      last_slot_q <= '0;
+    end else begin
+      if (take) last_slot_q[local_index] <= pick_quad.slot;
+      for (int l = 0; l < Locals; l++) begin
+        logic [PaceW-1:0] earn;
+        logic [PaceW-1:0] spend;
+        earn  = PaceW'(line_pace_q[l] != PaceW'(LinePace));
+        spend = (take && (local_index == LocalW'(l))) ? PaceW'(take_cost) : '0;
+        line_pace_q[l] <= line_pace_q[l] + earn - spend;
+      end
+      beat_pace_q <= beat_pace_q + PaceW'(beat_pace_q != PaceW'(BeatPace))
+          - (take ? PaceW'(hold_beats_q[hold_index]) : '0);
     end
   end
 
@@ -107,22 +245,22 @@ module cur_gather #(
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      s1_tag_q.reducer    <= quad_q.reducer;
-      s1_tag_q.slot       <= quad_q.slot;
-      s1_tag_q.win        <= quad_q.win;
-      s1_tag_q.job        <= quad_q.job;
-      s1_tag_q.bag        <= quad_q.bag;
-      s1_tag_q.pos        <= quad_q.pos + InChunkW'(entry_q);
-      s1_tag_q.weight     <= quad_q.weight[entry_q];
-      s1_tag_q.chunk_last <= quad_q.last && entry_last;
-      s1_err_q            <= quad_q.err;
-      s1_index_q          <= quad_q.index[entry_q];
-      s1_row_count_q      <= job_table_i[quad_q.job].desc.row_count;
-      s1_stride_q         <= job_table_i[quad_q.job].desc.row_stride;
-      s1_pad_en_q         <= job_table_i[quad_q.job].desc.pad_en;
-      s1_index64_q        <= job_table_i[quad_q.job].desc.index64;
-      s1_pad_index_q      <= job_table_i[quad_q.job].desc.pad_index;
-      s1_abort_q          <= job_table_i[quad_q.job].desc.bounds_abort;
+      s1_tag_q.reducer    <= pick_quad.reducer;
+      s1_tag_q.slot       <= pick_quad.slot;
+      s1_tag_q.win        <= pick_quad.win;
+      s1_tag_q.job        <= pick_quad.job;
+      s1_tag_q.bag        <= pick_quad.bag;
+      s1_tag_q.pos        <= pick_quad.pos + InChunkW'(entry_q);
+      s1_tag_q.weight     <= pick_quad.weight[entry_q];
+      s1_tag_q.chunk_last <= pick_quad.last && entry_last;
+      s1_err_q            <= pick_quad.err[entry_q];
+      s1_index_q          <= pick_quad.index[entry_q];
+      s1_row_count_q      <= job_table_i[JobIdxW'(pick_quad.job)].desc.row_count;
+      s1_stride_q         <= job_table_i[JobIdxW'(pick_quad.job)].desc.row_stride;
+      s1_pad_en_q         <= job_table_i[JobIdxW'(pick_quad.job)].desc.pad_en;
+      s1_index64_q        <= job_table_i[JobIdxW'(pick_quad.job)].desc.index64;
+      s1_pad_index_q      <= job_table_i[JobIdxW'(pick_quad.job)].desc.pad_index;
+      s1_abort_q          <= job_table_i[JobIdxW'(pick_quad.job)].desc.bounds_abort;
     end
   end
 
@@ -251,7 +389,7 @@ module cur_gather #(
   logic     [RowBytesW-1:0] s4_row_bytes;
 
   assign s4_row_bytes = row_bytes(
-      job_table_i[s4_tag_q.job].desc.row_fmt, job_table_i[s4_tag_q.job].desc.dim
+      job_table_i[JobIdxW'(s4_tag_q.job)].desc.row_fmt, job_table_i[JobIdxW'(s4_tag_q.job)].desc.dim
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -269,7 +407,7 @@ module cur_gather #(
       s5_status_q    <= s4_status_q;
       s5_drop_q      <= s4_drop_q;
       s5_product_q   <= s4_outer_q + {15'd0, s4_mid_q, 16'd0};
-      s5_base_q      <= job_table_i[s4_tag_q.job].desc.table_base;
+      s5_base_q      <= job_table_i[JobIdxW'(s4_tag_q.job)].desc.table_base;
       s5_last_byte_q <= (PageBits + 1)'(s4_row_bytes - RowBytesW'(1));
     end
   end
@@ -466,6 +604,22 @@ module cur_gather #(
 
   a_inflight_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inflight_q <= CreditW'(Stages));
+
+  // One held quad per chunk, so entries of a chunk leave in index order
+  for (genvar h = 0; h < Holders; h++) begin : g_hold_checks
+    for (genvar k = 0; k < Holders; k++) begin : g_other
+      if ((k != h) && (k >> WayW == h >> WayW)) begin : g_sibling
+        a_hold_distinct :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            hold_valid_q[h] && hold_valid_q[k] |-> (hold_q[h].slot != hold_q[k].slot) &&
+            (hold_q[h].reducer == hold_q[k].reducer));
+      end
+    end
+  end
+
+  a_take_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take |-> hold_valid_q[hold_index] && ({1'b0, entry_q} < pick_quad.count));
 
   a_read_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
