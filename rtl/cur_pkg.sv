@@ -478,7 +478,7 @@ package cur_pkg;
     logic [InChunkW-1:0]    pos;      // position in chunk of entry 0
     logic [2:0]             count;    // valid entries, 1 to 4
     logic                   last;     // the chunk's last entry is in this quad
-    logic                   err;      // index or weight read failed
+    logic [3:0]             err;      // per entry: its index or weight read failed
     logic [3:0][IndexW-1:0] index;
     logic [3:0][FpW-1:0]    weight;
   } quad_t;

@@ -518,12 +518,12 @@ module cur_idx_chunks #(
 
   always_comb begin
     s4_quad     = s4_q;
-    s4_quad.err = 1'b0;
+    s4_quad.err = '0;
     for (int i = 0; i < QuadEntries; i++) begin
       s4_quad.index[i]  = read_index_i[i][IndexW-1:0];
       s4_quad.weight[i] = s4_weights_q ? read_weight_i[i][FpW-1:0] : FpOne;
       if (3'(i) < s4_q.count) begin
-        s4_quad.err |= read_index_i[i][IndexW] || (s4_weights_q && read_weight_i[i][FpW]);
+        s4_quad.err[i] = read_index_i[i][IndexW] || (s4_weights_q && read_weight_i[i][FpW]);
       end
     end
   end
