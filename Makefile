@@ -12,7 +12,7 @@ include tools/tools.mk
 # Units whose mutants run in CI: those whose own tests pass
 MUTANT_UNITS ?= arith reduce merge
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants model synth pnr print-sim clean
+.PHONY: all lint lint-verilator lint-slang test elab formal mutants model synth pnr print-sim clean
 
 all: lint test elab
 
@@ -46,6 +46,10 @@ elab:
 	  echo "elab: $$b"; \
 	  $(ELAB_CMD) --top cur_build_$$b -f $(RTL_F) syn/builds/cur_build_$$b.sv || exit 1; \
 	done
+
+# Formal proofs at small sizes
+formal:
+	bash formal/run.sh
 
 # One-line RTL faults on copies of the tree
 mutants: $(PY)

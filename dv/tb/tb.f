@@ -1,4 +1,7 @@
+formal/merge_order_props.sv
+formal/split_credit_props.sv
 dv/tb/tb_mem_pkg.sv
 dv/tb/tb_axi_mem.sv
 dv/tb/tb_axis_sink.sv
 dv/tb/tb_top.sv
+dv/tb/tb_binds.sv

@@ -1,0 +1,244 @@
+===============
+Formal proofs
+===============
+
+Two properties of the engine are easy to break and hard to hit in simulation:
+the merge unit must process every window entry exactly once and release bags
+in order, and the splitter must never reserve more window entries or merge
+blocks than exist, with exactly one END entry per job. Each is checked by a
+checker module that watches the unit's ports only. The same checker runs in
+two ways:
+
+* under SymbiYosys, with the unit at small sizes and its inputs held to the
+  unit contracts by assumptions;
+* in simulation, bound into the testbench, where every property is a
+  concurrent assertion.
+
+You run the proofs with ``make formal`` (``formal/run.sh``). The script runs
+four tasks at a time (set ``FORMAL_JOBS`` to change it), prints one ``PASS``
+or ``FAIL`` line per task with its kind and depth, and fails on any failed,
+undecided or missing proof and on a missing tool. Work folders and logs go to
+``build/formal/``.
+
+Merge ordering
+==============
+
+The checker (``cur_merge_order_props``, ``formal/merge_order_props.sv``)
+mirrors the admission records, the drains and the skips, and follows each job
+from its first window entry to its job end token.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Property
+     - Holds when
+   * - ``a_out_job``
+     - Pooled lines and tokens belong to the oldest job not yet ended, so jobs
+       end in admission order.
+   * - ``a_bag_order``
+     - The bags of a job leave in sequence from bag 0, each exactly once.
+   * - ``a_bag_whole``
+     - A bag leaves only after all of its chunks were admitted.
+   * - ``a_bag_good``
+     - No bag leaves at or after the first bag with an error or skipped chunk.
+   * - ``a_line_order``, ``a_line_last``
+     - Lines of a bag leave in order 0 to n - 1, with ``last`` on line n - 1,
+       n = ceil(D / L).
+   * - ``a_token_bags``
+     - The token's bag count equals the bags released, which equals the bags
+       admitted whole before the first bad bag.
+   * - ``a_token_status``, ``a_token_error``
+     - The token carries the first chunk error in window order, else the END
+       entry's status, with its bag and position.
+   * - ``a_token_blocks``, ``a_token_window``
+     - By the time of a job's token, every merge block and window entry
+       reserved up to its END has been returned (nothing lost).
+   * - ``a_blocks_bound``, ``a_window_bound``
+     - Merge never returns more blocks or window entries than were reserved
+       (nothing freed twice).
+   * - ``a_drain_wait``
+     - A drain line waits at most ``DrainBound`` cycles in which the output
+       accepts. The default is 2 x 1,024 / (4L) + R + 24 cycles, because a
+       list walk of two full-size partials holds the free list that long.
+   * - ``a_room``
+     - The checker's own table of jobs in flight has room (64 by default).
+
+Split credits
+=============
+
+The checker (``cur_split_credit_props``, ``formal/split_credit_props.sv``)
+counts reservations from the admission records and returns from
+``win_free_i`` and ``blocks_freed_i``, and keeps the slot groups that each
+reducer holds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Property
+     - Holds when
+   * - ``a_window_cap``
+     - Admitted entries not yet freed never exceed the window.
+   * - ``a_blocks_cap``
+     - Merge blocks reserved and not yet returned never exceed the buffer.
+   * - ``a_win_index``
+     - Window indices follow the admission count.
+   * - ``a_end_owed``
+     - An END entry is admitted only for a job whose END the bag stream has
+       delivered and which has no END yet, so each job gets exactly one.
+   * - ``a_entry_open``
+     - Chunk and empty entries belong to a job that is open (no entry after
+       its END).
+   * - ``a_adm_order``
+     - Entries follow job, bag and chunk order: the next chunk of the bag, or
+       the next bag from chunk 0, or the END (also in mid-bag after a stop).
+   * - ``a_grant_once``, ``a_skip_once``
+     - Every ready chunk gets at most one grant or cancel, and a skip to merge
+       names a ready chunk that got no slot, once.
+   * - ``a_slot_owner``, ``a_slot_place``
+     - A granted slot group is free and aligned, lies inside the reducer, and
+       its port is the reducer's.
+
+Proof sizes and assumptions
+===========================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Item
+     - Merge proof
+     - Split proof
+   * - Build
+     - 2 reducers, 8 lanes, 2 jobs, 8 merge blocks, window of 16
+     - 1 port, 2 reducers, 8 lanes, 2 jobs, 32 merge blocks, window of 4
+   * - Rows and chunks
+     - D from 1 to 40 (up to 5 lines, 2 blocks), C = 16, up to 4 chunks a bag
+     - D from 1 to 1,024 (every slot group size), C of 16 or 32, bags of up
+       to 40 indices
+   * - Kind
+     - bounded model check (abc ``bmc3``), depths below
+     - bounded model check (abc ``bmc3``), depths below
+
+The window is cut down. In the merge proof it has 16 entries and the
+admission count stays below 16, so the window never wraps and the unit sees
+exactly the traces of the full window. In the split proof it has 4 entries,
+and because the window credit alone bounds the live entries, a window of 4
+behaves as the 256 of the shipped builds at a smaller count, and the window
+fills within the proof depth. The floating-point lanes and the merge banks' read data are
+cut points, because the properties look at control only, so pooled data is
+not checked here (the merge unit test checks it).
+
+The assumptions restate the unit contracts:
+
+* admissions come in window order under window and block credit, with bags
+  in order, chunks in order and one END per job (a stop END may come in
+  mid-bag with status 0x04, 0x05 or 0x06);
+* a job slot is reused only after the previous job's token;
+* each reducer drains one admitted, unstarted chunk at a time, lines in order
+  with ``last`` on line n - 1 (or one empty record), and holds its payload
+  while stalled;
+* a skip names an admitted chunk that no reducer has started;
+* for the splitter, the bag stream follows the idx contract, ready chunks
+  arrive in fetch order, merge frees window entries in order and a chunk's
+  entry only after its grant or skip, merge returns no more blocks than it
+  holds, reducers return only the groups they were granted, and stops name an
+  open job.
+
+Each ``.sby`` file splits its properties into groups, one bounded task each,
+because the solver reaches a greater depth on a few properties at a time. Each
+file also has a ``cover`` task that must reach every cover point (for merge a
+job's second bag, an error token, a two-line bag and eight live window
+entries; for split a full window, all blocks reserved, a stop END in mid-bag,
+a group of eight slots, a cancel and a second job), which shows that the
+assumptions leave those traces reachable.
+
+Simulation
+==========
+
+In simulation the checkers are bound to every instance of the units:
+
+.. code-block:: systemverilog
+
+   bind cur_merge cur_merge_order_props #(.Cfg(Cfg)) u_order_props (.*);
+   bind cur_split cur_split_credit_props #(.Cfg(Cfg)) u_credit_props (.*);
+
+The assumptions are left out of simulation, where the real neighbours drive
+the ports.
+
+Results
+=======
+
+Every proof is bounded. An unbounded proof (abc ``pdr``) was tried on the
+merge unit and did not converge within minutes, so none is claimed. The depth
+counts clock cycles from the release of reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 15 15
+
+   * - Task
+     - Properties
+     - Depth
+     - Result
+   * - ``merge_order order``
+     - ``a_out_job``, ``a_bag_order``, ``a_line_order``, ``a_line_last``,
+       ``a_room``, ``a_drain_wait``
+     - 17
+     - pass (91 s)
+   * - ``merge_order bags``
+     - ``a_bag_whole``, ``a_token_bags``
+     - 15
+     - pass (131 s)
+   * - ``merge_order good``
+     - ``a_bag_good``
+     - 12
+     - pass (76 s)
+   * - ``merge_order token``
+     - ``a_token_status``, ``a_token_error``
+     - 14
+     - pass (82 s)
+   * - ``merge_order credit``
+     - ``a_token_blocks``, ``a_token_window``, ``a_blocks_bound``,
+       ``a_window_bound``
+     - 16
+     - pass (93 s)
+   * - ``split_credit credit``
+     - ``a_window_cap``, ``a_blocks_cap``, ``a_win_index``
+     - 9
+     - pass (36 s)
+   * - ``split_credit order``
+     - ``a_end_owed``, ``a_entry_open``, ``a_adm_order``
+     - 11
+     - pass (52 s)
+   * - ``split_credit grant``
+     - ``a_grant_once``, ``a_skip_once``, ``a_slot_owner``, ``a_slot_place``
+     - 13
+     - pass (45 s)
+   * - ``merge_order cover``
+     - all merge covers
+     - 18
+     - all reached (185 s)
+   * - ``split_credit cover``
+     - all split covers
+     - 16
+     - all reached (38 s)
+
+The times are wall-clock seconds with four tasks at a time. Note that the bounds are short
+compared with the unit's latency: the first pooled line of a bag can leave
+about 9 cycles after reset, a job's second bag about 14 cycles after reset,
+and a combine takes n + 7 cycles. Within these depths the merge proofs
+therefore see the first one or two bags of a job, single-chunk and empty
+bags, errors, skips, out-of-order drains and output stalls, but no combine. Combines, deep stacks and window wrap are
+checked only by the same properties in simulation. In the split proof a full
+window is reached at cycle 8 and all merge blocks at cycle 5, so both caps
+are met at their limit within the depth.
+
+In simulation, with both checkers bound, no property failed in:
+
+* the merge unit test in its four configurations (2, 4, 8 and 16 reducers with
+  8, 16 and 32 lanes, stacks up to 20 entries);
+* the top-level tests sum_bag_sizes, sum_many_chunks, sum_all_reducers,
+  sum_padding, sum_two_rings, oob_abort and slverr_row, on the default and
+  reduced builds.

@@ -1,0 +1,4 @@
+// Protocol checkers bound into the design
+
+bind cur_merge cur_merge_order_props #(.Cfg(Cfg)) u_order_props (.*);
+bind cur_split cur_split_credit_props #(.Cfg(Cfg)) u_credit_props (.*);

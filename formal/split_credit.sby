@@ -1,0 +1,35 @@
+[tasks]
+credit
+order
+grant
+cover
+
+[options]
+credit: mode bmc
+credit: depth 9
+order: mode bmc
+order: depth 11
+grant: mode bmc
+grant: depth 13
+cover: mode cover
+cover: depth 16
+
+[engines]
+~cover: abc bmc3
+cover: smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL --top cur_split_credit_formal cur_pkg.sv cur_fifo.sv cur_ram_1r1w.sv cur_split_grant.sv cur_split.sv split_credit_props.sv
+prep -top cur_split_credit_formal
+credit: chformal -assert -remove t:$check c:u_props.a_window_cap %d c:u_props.a_blocks_cap %d c:u_props.a_win_index %d
+order: chformal -assert -remove t:$check c:u_props.a_end_owed %d c:u_props.a_entry_open %d c:u_props.a_adm_order %d
+grant: chformal -assert -remove t:$check c:u_props.a_grant_once %d c:u_props.a_skip_once %d c:u_props.a_slot_owner %d c:u_props.a_slot_place %d
+cover: chformal -assert -remove
+
+[files]
+../rtl/cur_pkg.sv
+../rtl/common/cur_fifo.sv
+../rtl/common/cur_ram_1r1w.sv
+../rtl/split/cur_split_grant.sv
+../rtl/split/cur_split.sv
+split_credit_props.sv
