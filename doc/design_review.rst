@@ -24,62 +24,62 @@ Curassow-SLS interface specification.
      - An offset error far ahead of the splitter stopped issue too early. Offsets[900] below offsets[899] is found while bag 40 is being issued, so bags 40 to 899 never issue and merge waits for bag 40 forever. A bag over 2^24 indices and a failed offset read behave the same.
      - high
      - The offset error travels in band at bag f. Every bag before it is issued, then the job's end entry. A failed offset read whose first entry is k stops at bag k - 1.
-     - t_offset_error_far
+     - offset_error_far, offset_read_error, offset_too_long
    * - 2
      - Reducer slots were held across the index latency and the row latency. At 400 cycles with FP16 rows of dimension 64 and C = 16, 64 slots carry at most 1.28 rows a cycle (64% of beat slots), and at dimension 1,024 target 2 is missed by about 56,000 cycles.
      - high
      - Index fetch starts at admission into a shared index buffer, and a chunk takes its slot group only when its first index block is present.
-     - t_target1 (not built yet, needs FP16 rows), t_target2
+     - target1_c256, target_beat_slots (C = 16, a known issue), target_long_bag, target2_c16
    * - 3
      - The in-order reorder buffer output stalls when a port's reducers get unequal shares of its rows. With two chunks active on one reducer of a port and one on the other, FP16 delivery falls to 75%.
      - high
      - Gather issues rows round-robin over the port's reducers that have a row ready, then over their slots. Unpack has a small input FIFO.
-     - t_round_robin_ports, t_target1 (not built yet)
+     - round_robin_ports, target1_c256
    * - 4
      - An aborted backward job left a table image that depended on memory timing, because bounds errors were checked too late for a clear rule.
      - high
      - Backward errors are defined per index. Bounds are checked in batch order before the hazard table, so a bounds abort applies every update before the failing index and none after. After a read error later updates in flight may land, and the specification says so.
-     - t_train_bounds_abort (not built yet)
+     - none yet: the training variant is not built
    * - 5
      - The hazard table stalled every later index behind one busy row. In the batch A, A, B, C, D the indices B, C and D waited about 800 cycles for A's round trip.
      - medium
      - An index whose entry is busy is parked in a shared store linked per entry, and later indices with free entries keep issuing.
-     - t_train_hot_row (not built yet)
+     - none yet: the training variant is not built (the hazard table is model-checked, see Ordering models)
    * - 6
      - A backward job in mean mode needs the count n before a bag's first update, but n is known only after the bag's last index, so a long bag would hang or use a wrong n.
      - medium
      - In mean mode the index unit runs a counting pass over each bag ahead of the update pass.
-     - t_train_mean_long (not built yet)
+     - none yet: the training variant is not built
    * - 7
      - Combining an empty left partial with a right one freed the survivor's blocks. The bag of 16 padding indices followed by four rows at C = 16 lost its result to the next chunk.
      - medium
      - A combine frees the operand that does not hold the result, and an empty partial owns no blocks once processed.
-     - t_left_padded
+     - sum_padding
    * - 8
      - The merge stack had 20 entries, but a bag of 2^24 indices at C = 16 pushes its last chunk onto 20 entries before collapsing.
      - medium
      - The stack has 21 entries and levels up to 20.
-     - unit merge stack test (dv/unit/merge)
+     - merge unit test (dv/unit/merge), deep-stack run
    * - 9
      - NaNs that met no arithmetic stayed non-canonical. A one-row max bag with element 0xFF800001 came out unchanged, and FP16 0x7E01 widened to 0x7FC02000.
      - medium
      - Every NaN is made canonical at the unpack output.
-     - t_nan_payloads
+     - fmt_special_values, max_nan_inf_chunks, unpack unit test (dv/unit/reduce)
    * - 10
      - Two one-port banks cannot give the accumulator a read and a write every cycle. Each bubble flips the bank parity and costs a second stall, so 5% of input bubbles become 10% lost.
      - medium
      - The accumulator uses one-read one-write macros.
-     - unit reduce full-rate test (dv/unit/reduce), t_target1 (not built yet)
+     - reducer unit test (dv/unit/reduce), full-rate runs, target1_c256
    * - 11
      - A 16 by 16 multiply in one stage leaves about 0.24 ns of the 1.739 ns period for flop overhead and wiring at the slow corner.
      - medium
      - About 1.2 ns of logic per stage, and multiplies take two stages. The latency plan still fits in 40 cycles.
-     - make synth (not run yet)
+     - make synth (see the README for the figure)
    * - 12
      - With 64-bit indices and FP32 weights the 128-bit index port limits rows to 1.33 a cycle, 67% of beat slots.
      - medium
      - No change to the design. The bound is stated in the specification, and target 1 is measured with 32-bit indices and no weights, as its workload names neither.
-     - t_index64_bound
+     - target1_index64, target1_index64_c256
 
 The reviewers also worked these through and found them sound: the stack scheme
 gives exactly the pairwise level-by-level tree (for 3, 5 to 7, 9 to 15 and 21
@@ -107,37 +107,38 @@ plan as it then stood. The last column gives the rule now in the specification.
      - high
      - Every job has exactly one end entry, placed after its last admitted chunk and before the next job's first. A later error adds no entry.
      - Errors, forward errors
-     - t_abort_next_job
+     - oob_abort, stop_after_completion
    * - 2
      - Abort discard freed merge blocks that a running reducer would still write. Bag 5 of an aborted job still had reads outstanding when its blocks went to the next job, whose pooled row was then overwritten without an error.
      - high
      - Merge discards an entry and frees its blocks only once the entry is done. The splitter marks done every admitted chunk that it cancels before it has a slot.
      - Errors, forward errors
-     - t_abort_discard
+     - oob_abort, slverr_row, skip_before_fetch, skip_release_deadlock
    * - 3
      - Completion records overwrote records that software had not read. With a queue of 8 entries and 16 short jobs, job 9's record replaced job 1's.
      - high
      - An entry is freed only when software advances CPL_HEAD. A ring whose queue is full admits no job, and other rings go on.
      - Rings and jobs, normal operation
-     - t_cq_full
+     - cpl_queue_full
    * - 4
      - Out-of-order returns overflowed the reorder buffer's write-holding buffer. 64 one-beat rows of the same bank parity arriving in consecutive cycles while delivery reads that bank leave 32 beats waiting, and RREADY stays high.
      - high
      - When the holding buffer is full the bank goes to the write and delivery stalls for that cycle.
      - Ports, row read ports
-     - rob same-parity burst test
+     - rob_same_parity
    * - 5
      - A failed pooled-row, table or state write was reported as success. A forward job with SLVERR on bag 3's write completed OK, and a failed table write released its hazard entry so that the next update read the old row.
      - high
      - SLVERR or DECERR on these writes stops new work, collects the outstanding responses and completes with status 0x07 and the bag or index. Later writes may have landed.
      - Errors, forward errors and backward errors
-     - t_train_write_error (not built yet)
+     - none yet: the training variant is not built
    * - 6
      - After a reset in mid-traffic old read data was taken for new reads. A descriptor read reused an ID still outstanding in the memory and decoded index data as a descriptor.
      - medium
      - Every AXI and stream partner is reset with the block and drops its outstanding transfers.
      - Clock and reset
-     - t_reset_mid_traffic
+     - reset_mid_traffic, reset_cpl_write, reset_desc_fetch
 
-The tests marked not built yet wait for the training variant or for FP16 rows,
-and make synth has not been run yet.
+The findings on the backward pass wait for the training variant, which is not
+built yet. The tests named above are top-level tests of ``dv/tests/cases`` unless
+a unit testbench is named.
