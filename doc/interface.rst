@@ -1052,3 +1052,34 @@ The 128-bit index port moves 16 bytes a cycle. With 64-bit indices and FP32
 weights every row needs 12 bytes, so the port limits the row rate to 1.33 a
 cycle, which is 67% of the beat slots of the workload above. The 90% figure
 therefore holds for 32-bit indices without weights.
+
+Ordering inside the block
+=========================
+
+The rules below are not visible at the ports one by one, but together they make
+the results above independent of timing. The ordering models described in
+*Ordering models* check them at small sizes, and each of the
+counterexamples that led to a rule is repeated by a top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Rule
+     - Test that repeats its counterexample
+   * - A chunk's admission record reaches the merge unit no later than the
+       fetch of its indices starts, so a drain never meets a window entry that
+       merge has not recorded.
+     - drain_before_admission
+   * - A chunk of a stopped job is cancelled only after the index unit has
+       reported its first index block present.
+     - skip_before_fetch
+   * - The splitter takes an error stop in the cycle it is raised, so a stop can
+       never reach a later job that reuses the job slot.
+     - stop_after_completion
+   * - A cancelled chunk frees its first index block at once, never behind a
+       fetch that waits for free blocks.
+     - skip_release_deadlock
+   * - In the update unit, an index whose hazard entry is released in the cycle
+       it is looked up waits one cycle, so it cannot park behind a freed entry.
+     - none yet, because the training variant is not built

@@ -228,8 +228,9 @@ Counterexamples
 ===============
 
 Each counterexample below was found by a model before the rule in the last
-column was in place. The rule is part of the specification, and the top-level
-test named in the first column repeats the case.
+column was in place. The rule is stated in the interface specification,
+section Ordering inside the block, and the top-level test named in the first
+column repeats the case.
 
 .. list-table::
    :header-rows: 1
