@@ -183,32 +183,31 @@ module cur_merge #(
   adm_kind_e            entry_kind_q;
   logic                 entry_ready;
   logic                 entry_fire;
-  logic                 fetch_pending_q;
 
   assign fetch_win = fetch_count_q[WinW-1:0];
   assign head_admitted = (adm_count_q != fetch_count_q);
   assign head_ready = head_admitted && ((kind_q[fetch_win] != AdmChunk) || done_q[fetch_win]);
-  assign fetch_go = head_ready && (!entry_valid_q || entry_fire) && !fetch_pending_q;
+  assign fetch_go = head_ready && (!entry_valid_q || entry_fire);
   assign entry_fire = entry_valid_q && entry_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      adm_count_q     <= '0;
-      fetch_count_q   <= '0;
-      fetch_pending_q <= 1'b0;
-      entry_valid_q   <= 1'b0;
-      done_q          <= '0;
-      skipped_q       <= '0;
-      win_free_o      <= 1'b0;
+      adm_count_q   <= '0;
+      fetch_count_q <= '0;
+      entry_valid_q <= 1'b0;
+      done_q        <= '0;
+      skipped_q     <= '0;
+      win_free_o    <= 1'b0;
     end else begin
       if (adm_fire) begin
         adm_count_q <= adm_count_q + 1'b1;
       end
-      fetch_pending_q <= fetch_go;
       if (fetch_go) begin
         fetch_count_q <= fetch_count_q + 1'b1;
       end
-      if (fetch_pending_q) begin
+
+      // Record RAMs hold their read data, so a fetched entry is valid on the next cycle
+      if (fetch_go) begin
         entry_valid_q <= 1'b1;
       end else if (entry_fire) begin
         entry_valid_q <= 1'b0;

@@ -59,11 +59,9 @@ module cur_merge_proc #(
   localparam int unsigned LevelW = 5;
   localparam int unsigned OutDepth = 4;
 
-  // Cycle of a combine step at which each access of line s happens
-  localparam int unsigned ReadBStep = 1;
-  localparam int unsigned HoldStep = 1;
-  localparam int unsigned OperandStep = 2;
+  // A combine reads left line s at step s, right line s at s+1, and writes the sum at s+7
   localparam int unsigned WriteStep = 7;
+  localparam int unsigned ForwardStep = 5;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -81,6 +79,13 @@ module cur_merge_proc #(
     logic [LineBits-1:0] data;
   } out_t;
 
+  // Sum line on its way to the bank
+  typedef struct packed {
+    logic [NumW-1:0] line;
+    logic [BlkW-1:0] block;
+    logic [BlkW-1:0] head;
+  } write_t;
+
   state_e                             state_q;
 
   // Entry at the head of the window
@@ -95,12 +100,9 @@ module cur_merge_proc #(
   logic                               max_q;
 
   logic                               skip_q;
-  logic                               chunk_bad_q;
   status_e                            chunk_status_q;
   logic      [            ChunkW-1:0] chunk_q;
-  logic      [          InChunkW-1:0] chunk_count_q;
   logic      [          InChunkW-1:0] chunk_error_pos_q;
-  logic                               chunk_zeroed_q;
   logic      [                   3:0] log2_chunk_q;
 
   // Job state
@@ -137,6 +139,11 @@ module cur_merge_proc #(
   logic                               walk_pending_q;
   logic      [             BlkIdxW:0] walk_index_q;
   logic      [             StepW-1:0] step_q;
+  logic                               fresh_q;
+  logic                               splice_due_q;
+  logic      [              BlkW-1:0] splice_head_q;
+  logic      [              BlkW-1:0] splice_tail_q;
+  logic      [                BlkW:0] splice_blocks_q;
 
   // Lane arithmetic
   logic      [          LineBits-1:0] hold_q;
@@ -162,44 +169,178 @@ module cur_merge_proc #(
   logic                               chunk_bad;
   logic      [              NumW-1:0] entry_lines;
 
-  assign entry_ready_o = (state_q == StIdle);
-  assign entry_fire = entry_valid_i && entry_ready_o;
   assign top_valid = (sp_q != '0);
   assign top = sp_q - 1'b1;
   assign top_pops = top_valid && (last_chunk_q || (stack_level_q[top] == carry_level_q));
   assign chunk_bad = entry_skip_i || (entry_status_i != StatusOk);
   assign entry_lines = NumW'((32'(job_table_i[entry_job_i].desc.dim) + L - 1) >> LaneShift);
 
-  // Combine steps: read left line s at step s, right line s at s+1, write the sum at s+7
-  logic [StepW-1:0] read_b_line;
-  logic [      1:0] hold_line;
-  logic [      1:0] operand_line;
-  logic [StepW-1:0] write_line;
-  logic             read_a_active;
-  logic             read_b_active;
-  logic             write_active;
+  // Sum lines in flight, index i writing i cycles from now
+  logic   write_valid_q[WriteStep];
+  write_t write_q      [WriteStep];
+  logic   write_busy;
 
-  assign read_b_line = step_q - StepW'(ReadBStep);
-  assign hold_line = step_q[1:0] - 2'(HoldStep);
-  assign operand_line = step_q[1:0] - 2'(OperandStep);
-  assign write_line = step_q - StepW'(WriteStep);
-  assign read_a_active = (state_q == StRun) && (step_q < StepW'(lines_q));
-  assign read_b_active = (state_q == StRun) && (step_q >= StepW'(ReadBStep)) &&
-      (read_b_line < StepW'(lines_q));
-  assign write_active = (state_q == StRun) && (step_q >= StepW'(WriteStep)) &&
-      (write_line < StepW'(lines_q));
+  always_comb begin
+    write_busy = 1'b0;
+    for (int unsigned i = 0; i < WriteStep; i++) begin
+      write_busy = write_busy || write_valid_q[i];
+    end
+  end
 
-  // Release reads hold one line in flight behind the output queue
+  // Combine start: wait for pending sums of either operand and for free banks.
+  // The right operand is forwarded from the adders when it is the sum started exactly
+  // ForwardStep cycles earlier, because its lines then leave the adders as they are needed.
+  logic [     2:0] start_age_q;
+  logic [BlkW-1:0] start_head_q;
+  logic            forward;
+  logic            run_hazard;
+  logic            run_go;
+  logic            read_a_active;
+
+  assign forward = (start_age_q == 3'(ForwardStep)) && (right_block_q[0] == start_head_q);
+
+  always_comb begin
+    run_hazard = 1'b0;
+    for (int unsigned i = 0; i < WriteStep; i++) begin
+      if (write_valid_q[i]) begin
+        if (write_q[i].head == left_block_q[0] && 32'(write_q[i].line) <= i) run_hazard = 1'b1;
+        if (!forward && write_q[i].head == right_block_q[0] && 32'(write_q[i].line) < i) begin
+          run_hazard = 1'b1;
+        end
+        if (i < 32'(lines_q) && write_q[i].line[1:0] == 2'(i)) run_hazard = 1'b1;
+        if (!forward && i >= 1 && i <= 32'(lines_q) && write_q[i].line[1:0] == 2'(i - 1)) begin
+          run_hazard = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign run_go = (state_q == StRun) && ((step_q != '0) || !run_hazard);
+  assign read_a_active = run_go;
+
+  // Take the next entry while idle, while pushing the carry, or on the last read step of a
+  // combine of two or more lines whose sum will be pushed. The last case takes only a good
+  // chunk with a partial, because the freed right operand holds the credit output next cycle.
+  logic              merge_push;
+  logic              run_last;
+  logic              run_push;
+  logic              read_done;
+  logic              fast_chunk;
+  logic [LevelW-1:0] push_level;
+
+  assign run_last = run_go && (step_q == StepW'(lines_q) - 1'b1);
+  assign run_push = (state_q == StRun) && (step_q != '0) && (step_q == StepW'(lines_q) - 1'b1) &&
+      !last_chunk_q && !(top_valid && (stack_level_q[top] == result_level_q));
+  assign merge_push = ((state_q == StMerge) && !top_pops && !last_chunk_q) || run_push;
+  assign read_done = (state_q == StRead) && (step_q == StepW'(lines_q));
+  assign entry_ready_o = (state_q == StIdle) || (merge_push && !run_push) || read_done ||
+      (run_push && fast_chunk && !entry_empty_i);
+  assign push_level = (state_q == StRun) ? result_level_q : carry_level_q;
+  assign entry_fire = entry_valid_i && entry_ready_o;
+  assign fast_chunk = (entry_kind_i == AdmChunk) && !chunk_bad && !discard_q;
+
+  // A one-block chunk that pairs with the partial below it starts its combine at once
+  logic              next_valid;
+  logic [LevelW-1:0] next_level;
+  logic              next_empty;
+  logic [  BlkW-1:0] next_head;
+  logic [  BlkW-1:0] next_tail;
+  logic              entry_last;
+  logic              direct_run;
+
+  assign next_valid = merge_push || top_valid;
+  assign next_level = merge_push ? push_level : stack_level_q[top];
+  assign next_empty = merge_push ? (carry_empty_q && !run_push) : stack_empty_q[top];
+  assign next_head = merge_push ? carry_head_q : stack_head_q[top];
+  assign next_tail = merge_push ? carry_tail_q : stack_tail_q[top];
+  assign entry_last = (entry_chunk_i == entry_chunks_i - 1'b1);
+  assign direct_run = fast_chunk && !entry_empty_i && next_valid && !next_empty &&
+      (entry_last || (next_level == '0)) && !read_done &&
+      (job_table_i[entry_job_i].desc.dim <= DimW'(MergeBlockLines * L));
+
+  // Right operand read one cycle behind the left
+  logic            read_b_q;
+  logic            forward_b_q;
+  logic [     1:0] bank_b_q;
+  logic [BlkW-1:0] addr_b_q;
+  logic            forward_d_q;
+  logic [     1:0] bank_d_q;
+  logic [     2:0] max_d_q;
+  logic            run_forward_q;
+  logic            run_forward;
+
+  assign run_forward = (step_q == '0) ? forward : run_forward_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_b_q    <= 1'b0;
+      start_age_q <= '1;
+      for (int unsigned i = 0; i < WriteStep; i++) begin
+        write_valid_q[i] <= 1'b0;
+      end
+    end else begin
+      read_b_q <= read_a_active;
+      if (read_a_active && (step_q == '0)) begin
+        start_age_q <= 3'd1;
+      end else if (start_age_q != '1) begin
+        start_age_q <= start_age_q + 1'b1;
+      end
+      for (int unsigned i = 0; i + 1 < WriteStep; i++) begin
+        write_valid_q[i] <= write_valid_q[i+1];
+      end
+      write_valid_q[WriteStep-1] <= read_a_active;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_a_active && (step_q == '0)) begin
+      start_head_q  <= left_block_q[0];
+      run_forward_q <= forward;
+    end
+    forward_b_q <= read_a_active && run_forward;
+    bank_b_q    <= step_q[1:0];
+    addr_b_q    <= right_block_q[step_q[BlkIdxW+1:2]];
+    forward_d_q <= forward_b_q;
+    bank_d_q    <= bank_b_q;
+    max_d_q     <= {max_d_q[1:0], max_q};
+    for (int unsigned i = 0; i + 1 < WriteStep; i++) begin
+      write_q[i].line  <= write_q[i+1].line;
+      write_q[i].block <= write_q[i+1].block;
+      write_q[i].head  <= write_q[i+1].head;
+    end
+    write_q[WriteStep-1].line  <= NumW'(step_q);
+    write_q[WriteStep-1].block <= left_block_q[step_q[BlkIdxW+1:2]];
+    write_q[WriteStep-1].head  <= left_block_q[0];
+  end
+
+  // Release reads hold one line in flight behind the output queue, and wait for the sum line
   logic read_issue;
   logic zero_issue;
+  logic read_hazard;
+
+  always_comb begin
+    read_hazard = write_valid_q[0] && (write_q[0].line[1:0] == step_q[1:0]);
+    for (int unsigned i = 0; i < WriteStep; i++) begin
+      if (write_valid_q[i] && write_q[i].head == left_block_q[0] &&
+          StepW'(write_q[i].line) == step_q) begin
+        read_hazard = 1'b1;
+      end
+    end
+  end
 
   assign out_room = (32'(out_count) + 32'(issue_q)) < OutDepth;
   assign read_issue = (state_q == StRead) && !carry_empty_q &&
-      (StepW'(step_q) < StepW'(lines_q)) && out_room;
+      (StepW'(step_q) < StepW'(lines_q)) && out_room && !read_hazard;
   assign zero_issue = (state_q == StRead) && carry_empty_q &&
       (StepW'(step_q) < StepW'(lines_q)) && out_room;
 
   // Bank accesses
+  logic read_b_active;
+  logic write_active;
+
+  assign read_b_active = read_b_q && !forward_b_q;
+  assign write_active  = write_valid_q[0];
+
   always_comb begin
     bank_req_o   = '0;
     bank_write_o = '0;
@@ -209,13 +350,13 @@ module cur_merge_proc #(
       bank_addr_o[step_q[1:0]] = left_block_q[step_q[BlkIdxW+1:2]];
     end
     if (read_b_active) begin
-      bank_req_o[read_b_line[1:0]]  = 1'b1;
-      bank_addr_o[read_b_line[1:0]] = right_block_q[read_b_line[BlkIdxW+1:2]];
+      bank_req_o[bank_b_q]  = 1'b1;
+      bank_addr_o[bank_b_q] = addr_b_q;
     end
     if (write_active) begin
-      bank_req_o[write_line[1:0]]   = 1'b1;
-      bank_write_o[write_line[1:0]] = 1'b1;
-      bank_addr_o[write_line[1:0]]  = left_block_q[write_line[BlkIdxW+1:2]];
+      bank_req_o[write_q[0].line[1:0]]   = 1'b1;
+      bank_write_o[write_q[0].line[1:0]] = 1'b1;
+      bank_addr_o[write_q[0].line[1:0]]  = write_q[0].block;
     end
     if (read_issue) begin
       bank_req_o[step_q[1:0]]  = 1'b1;
@@ -225,13 +366,11 @@ module cur_merge_proc #(
 
   assign bank_wdata_o = sum;
 
-  // Operand staging into the lane adders
+  // Operand staging into the lane adders, with the carried sum forwarded from their output
   always_ff @(posedge clk_i) begin
-    if (state_q == StRun) begin
-      hold_q  <= bank_rdata_i[hold_line];
-      left_q  <= hold_q;
-      right_q <= bank_rdata_i[operand_line];
-    end
+    hold_q  <= bank_rdata_i[bank_b_q];
+    left_q  <= hold_q;
+    right_q <= forward_d_q ? sum : bank_rdata_i[bank_d_q];
   end
 
   cur_fp_lanes #(
@@ -239,7 +378,7 @@ module cur_merge_proc #(
   ) u_lanes (
       .clk_i(clk_i),
       .en_i (1'b1),
-      .max_i(max_q),
+      .max_i(max_d_q[2]),
       .a_i  (left_q),
       .b_i  (right_q),
       .y_o  (sum)
@@ -272,37 +411,41 @@ module cur_merge_proc #(
     credit_o        = '0;
     unique case (state_q)
       StEntry: begin
-        if (kind_q == AdmChunk && (discard_q || chunk_bad_q)) begin
+        if (kind_q == AdmChunk) begin
           splice_o = !skip_q && !carry_empty_q;
           credit_o = 16'(blocks_q);
-        end else if (kind_q == AdmChunk && carry_empty_q) begin
+        end
+      end
+      StMerge: begin
+        if (fresh_q && carry_empty_q) begin
           credit_o = 16'(blocks_q);
         end
       end
       StDiscard: begin
-        if (top_valid) begin
+        if (top_valid && !write_busy) begin
           splice_o      = !stack_empty_q[top];
           splice_head_o = stack_head_q[top];
           splice_tail_o = stack_tail_q[top];
           credit_o      = stack_empty_q[top] ? '0 : 16'(blocks_q);
         end
       end
-      StRun: begin
-        if (step_q == StepW'(lines_q) + StepW'(WriteStep - 1)) begin
-          splice_o      = 1'b1;
-          splice_head_o = right_block_q[0];
-          splice_tail_o = right_tail_q;
-          credit_o      = 16'(blocks_q);
-        end
-      end
       StRead: begin
-        if ((step_q == StepW'(lines_q)) && !issue_q && !carry_empty_q) begin
+        if (read_done && !carry_empty_q) begin
           splice_o = 1'b1;
           credit_o = 16'(blocks_q);
         end
       end
       default: ;
     endcase
+
+    // Right operand of the combine that read its last line a cycle ago
+    if (splice_due_q) begin
+      splice_o        = 1'b1;
+      splice_head_o   = splice_head_q;
+      splice_tail_o   = splice_tail_q;
+      splice_blocks_o = splice_blocks_q;
+      credit_o        = 16'(splice_blocks_q);
+    end
   end
 
   // Entry latch
@@ -316,11 +459,8 @@ module cur_merge_proc #(
       end_status_q      <= entry_end_status_i;
       end_pos_q         <= entry_end_pos_i;
       skip_q            <= entry_skip_i;
-      chunk_bad_q       <= chunk_bad;
       chunk_status_q    <= entry_status_i;
-      chunk_count_q     <= entry_count_i;
       chunk_error_pos_q <= entry_error_pos_i;
-      chunk_zeroed_q    <= entry_zeroed_i;
       lines_q           <= entry_lines;
       blocks_q          <= (BlkW + 1)'((32'(entry_lines) + 3) >> 2);
       max_q             <= (job_table_i[entry_job_i].desc.pool == PoolMax);
@@ -353,22 +493,18 @@ module cur_merge_proc #(
       step_q         <= '0;
       issue_q        <= 1'b0;
       carry_empty_q  <= 1'b1;
+      fresh_q        <= 1'b0;
+      splice_due_q   <= 1'b0;
     end else begin
-      issue_q <= read_issue || zero_issue;
+      issue_q      <= read_issue || zero_issue;
+      fresh_q      <= 1'b0;
+      splice_due_q <= 1'b0;
       unique case (state_q)
-        StIdle: begin
-          if (entry_fire) begin
-            state_q       <= StEntry;
-            carry_level_q <= '0;
-            carry_empty_q <= entry_empty_i || entry_skip_i || entry_kind_i != AdmChunk;
-            carry_head_q  <= entry_head_i;
-            carry_tail_q  <= entry_tail_i;
-          end
-        end
+        StIdle: ;
 
         StEntry: begin
           step_q <= '0;
-          if (kind_q == AdmChunk && (chunk_bad_q || discard_q)) begin
+          if (kind_q == AdmChunk) begin
             // Keep the first error met in window order
             if (!error_set_q && !skip_q && chunk_status_q != StatusOk) begin
               error_set_q    <= 1'b1;
@@ -378,10 +514,6 @@ module cur_merge_proc #(
             end
             discard_q <= 1'b1;
             state_q   <= discard_q ? StIdle : StDiscard;
-          end else if (kind_q == AdmChunk) begin
-            bag_count_q  <= bag_count_q + LenW'(chunk_count_q);
-            bag_zeroed_q <= bag_zeroed_q || chunk_zeroed_q;
-            state_q      <= StMerge;
           end else if (kind_q == AdmEmpty) begin
             state_q <= discard_q ? StIdle : StRead;
           end else begin
@@ -411,7 +543,7 @@ module cur_merge_proc #(
               walk_right_q     <= 1'b0;
               walk_pending_q   <= 1'b0;
               walk_index_q     <= '0;
-              state_q          <= StWalk;
+              state_q          <= (blocks_q > (BlkW + 1)'(1)) ? StWalk : StRun;
             end
           end else if (last_chunk_q) begin
             left_block_q[0] <= carry_head_q;
@@ -419,7 +551,7 @@ module cur_merge_proc #(
             walk_right_q    <= 1'b0;
             walk_pending_q  <= 1'b0;
             walk_index_q    <= '0;
-            state_q         <= carry_empty_q ? StRead : StWalk;
+            state_q         <= (carry_empty_q || blocks_q == (BlkW + 1)'(1)) ? StRead : StWalk;
           end else begin
             stack_level_q[sp_q] <= carry_level_q;
             stack_empty_q[sp_q] <= carry_empty_q;
@@ -454,11 +586,22 @@ module cur_merge_proc #(
         end
 
         StRun: begin
-          step_q <= step_q + 1'b1;
-          if (step_q == StepW'(lines_q) + StepW'(WriteStep - 1)) begin
+          if (run_go) begin
+            step_q <= step_q + 1'b1;
+          end
+          if (run_last) begin
             carry_level_q <= result_level_q;
+            splice_due_q  <= 1'b1;
             step_q        <= '0;
             state_q       <= StMerge;
+          end
+          if (run_push) begin
+            stack_level_q[sp_q] <= result_level_q;
+            stack_empty_q[sp_q] <= 1'b0;
+            stack_head_q[sp_q]  <= carry_head_q;
+            stack_tail_q[sp_q]  <= carry_tail_q;
+            sp_q                <= sp_q + 1'b1;
+            state_q             <= StIdle;
           end
         end
 
@@ -466,7 +609,7 @@ module cur_merge_proc #(
           if (read_issue || zero_issue) begin
             step_q <= step_q + 1'b1;
           end
-          if ((step_q == StepW'(lines_q)) && !issue_q) begin
+          if (read_done) begin
             bags_q       <= bags_q + 1'b1;
             job_zeroed_q <= job_zeroed_q || bag_zeroed_q;
             bag_count_q  <= '0;
@@ -477,7 +620,9 @@ module cur_merge_proc #(
         end
 
         StDiscard: begin
-          if (top_valid) begin
+          if (write_busy) begin
+            // Free no partial while its sum lines are still being written
+          end else if (top_valid) begin
             sp_q <= top;
           end else begin
             bag_count_q  <= '0;
@@ -498,6 +643,43 @@ module cur_merge_proc #(
 
         default: state_q <= StIdle;
       endcase
+
+      // Next entry, straight to the stack when it is a good chunk
+      if (entry_fire) begin
+        carry_level_q <= '0;
+        carry_empty_q <= entry_empty_i || entry_skip_i || entry_kind_i != AdmChunk;
+        carry_head_q  <= entry_head_i;
+        carry_tail_q  <= entry_tail_i;
+        step_q        <= '0;
+        if (direct_run) begin
+          bag_count_q      <= bag_count_q + LenW'(entry_count_i);
+          bag_zeroed_q     <= bag_zeroed_q || entry_zeroed_i;
+          sp_q             <= merge_push ? sp_q : top;
+          result_level_q   <= next_level + 1'b1;
+          carry_empty_q    <= 1'b0;
+          carry_head_q     <= next_head;
+          carry_tail_q     <= next_tail;
+          left_block_q[0]  <= next_head;
+          right_block_q[0] <= entry_head_i;
+          right_tail_q     <= entry_tail_i;
+          state_q          <= StRun;
+        end else if (fast_chunk) begin
+          bag_count_q  <= (read_done ? '0 : bag_count_q) + LenW'(entry_count_i);
+          bag_zeroed_q <= (!read_done && bag_zeroed_q) || entry_zeroed_i;
+          fresh_q      <= 1'b1;
+          state_q      <= StMerge;
+        end else begin
+          state_q <= StEntry;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (run_last) begin
+      splice_head_q   <= right_block_q[0];
+      splice_tail_q   <= right_tail_q;
+      splice_blocks_q <= blocks_q;
     end
   end
 
@@ -592,9 +774,29 @@ module cur_merge_proc #(
   // A combine never claims one bank twice
   a_bank_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == StRun |-> (!read_a_active || !read_b_active || step_q[1:0] != read_b_line[1:0])
-      && (!write_active || !read_a_active || write_line[1:0] != step_q[1:0])
-      && (!write_active || !read_b_active || write_line[1:0] != read_b_line[1:0]));
+      (!read_a_active || !read_b_active || step_q[1:0] != bank_b_q)
+      && (!write_active || !read_a_active || write_q[0].line[1:0] != step_q[1:0])
+      && (!write_active || !read_b_active || write_q[0].line[1:0] != bank_b_q)
+      && (!read_issue || !write_active || write_q[0].line[1:0] != step_q[1:0])
+      && (!read_issue || (!read_a_active && !read_b_active)));
+
+  // A forwarded line is the sum being written, and a freed partial has no sum line left
+  a_forward_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) forward_d_q |-> write_valid_q[0]);
+  function automatic logic written_later(logic [BlkW-1:0] head);
+    for (int unsigned i = 2; i < WriteStep; i++) begin
+      if (write_valid_q[i] && write_q[i].head == head) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  a_splice_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) splice_o |-> !written_later(
+      splice_head_o
+  ));
+  a_splice_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      splice_due_q |-> !(state_q inside {StEntry, StDiscard, StRead}) && !(fresh_q && carry_empty_q));
 
   // Entries are taken one at a time
   a_entry_stable :

@@ -46,6 +46,7 @@ module tb_merge #(
     int        error_pos;
     bit        skip;
     bit        late;
+    bit        gate;
     int        count;
     bit        zeroed;
     partial_c  part;
@@ -136,6 +137,7 @@ module tb_merge #(
   int      win;
   longint  last_drain;
   longint  first_output;
+  bit      gate_open;
 
   // Job slot settings: dimension, pooling and log2 C
   int      slot_dim         [4] = '{40, 3, 1024, 8};
@@ -235,6 +237,7 @@ module tb_merge #(
     e.error_pos = 0;
     e.skip = 0;
     e.late = 0;
+    e.gate = 0;
     e.count = 0;
     e.zeroed = 0;
     e.part = shared_empty;
@@ -400,6 +403,7 @@ module tb_merge #(
         continue;
       end
       repeat (e.late ? 400 + $urandom_range(0, 200) : $urandom_range(0, 12)) @(posedge clk);
+      while (e.gate && !gate_open) @(posedge clk);
       for (int line = 0; line < (e.part.empty ? 1 : lines_of(e.slot)); line++) begin
         drain_valid[r] <= 1'b1;
         drain[r] <= '{
@@ -625,6 +629,51 @@ module tb_merge #(
              first_output - last_drain);
   endtask
 
+  // Merge rate: every chunk of a job drained ahead of its first, then timed to the job end
+  task automatic phase_rate(real min_rate);
+    bit     empties[$];
+    int     chunks;
+    int     first;
+    int     serial;
+    longint start;
+    real    rate;
+    slot_dim[3] = 4 * L;
+    job_table[3].desc.dim = DimW'(slot_dim[3]);
+    ready_percent = 100;
+    serial = job_serial;
+    first = admit_queue.size();
+    chunks = 0;
+    for (int b = 0; chunks < 190; b++) begin
+      empties = {};
+      repeat ($urandom_range(1, 10)) empties.push_back(1'b0);
+      chunks += empties.size();
+      add_bag(3, b, empties, 1);
+      if (chunks >= 190)
+        add_end(3, StatusOk, b + 1, 0, StatusOk, 0, 0, b + 1, zeroed_so_far(serial));
+    end
+    admit_queue[first].gate = 1;
+    fork
+      admit_all();
+    join_none
+    while (admit_queue.size() != 0 || pool.size() != 0 || undrained[serial] != 1) @(posedge clk);
+    repeat (20) @(posedge clk);
+    start = cycle;
+    gate_open = 1;
+    while (expected.size() != 0) @(posedge clk);
+    rate = real'(chunks) / real'(cycle - start);
+    $display("[%0d] merge rate: %0d chunks of %0d lines in %0d cycles, %0.3f chunks a cycle",
+             cycle, chunks, lines_of(3), cycle - start, rate);
+    if (rate < min_rate) begin
+      $error("merge rate %0.3f below %0.3f chunks a cycle", rate, min_rate);
+      errors++;
+    end
+    finish_phase("merge rate");
+    gate_open = 0;
+    ready_percent = 80;
+    slot_dim[3] = 8;
+    job_table[3].desc.dim = DimW'(slot_dim[3]);
+  endtask
+
   // Deepest stack seen
   int max_sp;
   always @(posedge clk) begin
@@ -656,6 +705,7 @@ module tb_merge #(
     min_block_credit = Blocks;
     ready_percent    = 80;
     hold_output      = 0;
+    gate_open        = 0;
     errors           = 0;
     cycle            = 0;
     job_serial       = 0;
@@ -680,6 +730,7 @@ module tb_merge #(
     phase_empty_patterns();
     phase_abort();
     phase_backpressure();
+    phase_rate(0.15);
     phase_deep(deep);
     if (max_sp < deep) begin
       $error("stack reached %0d entries, expected %0d", max_sp, deep);
