@@ -10,9 +10,9 @@ PY_PKGS   := numpy==2.4.6 ml-dtypes==0.7.0 softfloatpy==1.2.3.post1
 include tools/tools.mk
 
 # Units whose mutants run in CI: those whose own tests pass
-MUTANT_UNITS ?= arith reduce merge
+MUTANT_UNITS ?= regs idx split gather rob reduce arith merge post out
 
-.PHONY: all lint lint-verilator lint-slang test elab formal mutants model synth pnr print-sim clean
+.PHONY: all lint lint-verilator lint-slang test elab coverage formal mutants model synth pnr print-sim clean
 
 all: lint test elab
 
@@ -46,6 +46,10 @@ elab:
 	  echo "elab: $$b"; \
 	  $(ELAB_CMD) --top cur_build_$$b -f $(RTL_F) syn/builds/cur_build_$$b.sv || exit 1; \
 	done
+
+# Line, branch and cover point coverage of the top-level tests
+coverage: $(PY)
+	PY=$(PY) bash dv/coverage/run.sh
 
 # Formal proofs at small sizes
 formal:
