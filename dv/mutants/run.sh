@@ -6,24 +6,20 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 units=${MUTANT_UNITS:-all}
 limit=${MUTANT_TIMEOUT:-900}
+jobs=${MUTANT_JOBS:-4}
 root=$PWD
 work=$root/build/mutants
 python=$root/build/venv/bin/python
-mkdir -p "$work"
+sim=$(make -s -C "$root" print-sim)
+rm -rf "$work/results"
+mkdir -p "$work/results"
 
-echo "mutants: deliberate test bugs, each applied to a copy of the RTL"
-killed=0
-survived=0
-broken=0
-while IFS=$'\t' read -r id unit file line kind operator old new test; do
-  case $id in \#* | id) continue ;; esac
-  if [ "$units" != all ] && ! grep -qw "$unit" <<< "$units"; then
-    continue
-  fi
-  copy=$work/$id
+run_one() {
+  local id=$1 file=$2 line=$3 operator=$4 old=$5 new=$6 test=$7
+  local copy=$work/$id result=$work/results/$id
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r rtl dv tools syn Makefile "$copy"/
+  cp -r rtl dv tools syn formal Makefile "$copy"/
 
   # Apply the fault at its line, or where the old text moved to
   if ! OLD=$old NEW=$new LINE=$line "$python" - "$copy/$file" <<'PY'; then
@@ -41,37 +37,56 @@ indent = lines[spot][: len(lines[spot]) - len(lines[spot].lstrip())]
 lines[spot] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
+    echo "gone" > "$result"
     echo "$id: line gone ($file:$line)"
-    broken=$((broken + 1))
-    continue
+    return
   fi
 
   # A mutant that does not build is no kill
   if ! (cd "$copy" && slang --quiet --top cur_build_default -f rtl/cur_sls_infer.f \
     syn/builds/cur_build_default.sv > "$copy/build.log" 2>&1); then
+    echo "broken" > "$result"
     echo "$id: does not build"
-    broken=$((broken + 1))
-    continue
+    return
   fi
 
+  local cmd
   case $test in
     unit:*) cmd=(bash "dv/unit/${test#unit:}/run.sh") ;;
-    *) cmd=("$python" dv/run_tests.py --only "$test" --build default) ;;
+    *) cmd=("$python" dv/run_tests.py --only "$test" --build default --jobs 1) ;;
   esac
-  echo "$id: $file:$line $operator against $test"
-  (cd "$copy" && CUR_SIM="$(make -s -C "$root" print-sim)" timeout "$limit" "${cmd[@]}" > "$copy/test.log" 2>&1)
-  status=$?
+  (cd "$copy" && CUR_SIM="$sim" CUR_BUILD_DIR="$copy/build/dv" timeout "$limit" "${cmd[@]}" > "$copy/test.log" 2>&1)
+  local status=$?
   if [ "$status" -eq 124 ]; then
-    echo "$id: SURVIVED (wall-clock time-out, no kill)"
-    survived=$((survived + 1))
+    echo "survived" > "$result"
+    echo "$id: SURVIVED $file:$line $operator against $test (wall-clock time-out, no kill)"
   elif [ "$status" -ne 0 ]; then
-    echo "$id: killed"
-    killed=$((killed + 1))
+    echo "killed" > "$result"
+    echo "$id: killed $file:$line $operator by $test"
   else
-    echo "$id: SURVIVED"
-    survived=$((survived + 1))
+    echo "survived" > "$result"
+    echo "$id: SURVIVED $file:$line $operator against $test"
+  fi
+}
+
+echo "mutants: deliberate test bugs, each applied to a copy of the RTL, $jobs at a time"
+running=0
+while IFS=$'\t' read -r id unit file line kind operator old new test; do
+  case $id in \#* | id) continue ;; esac
+  if [ "$units" != all ] && ! grep -qw "$unit" <<< "$units"; then
+    continue
+  fi
+  run_one "$id" "$file" "$line" "$operator" "$old" "$new" "$test" &
+  running=$((running + 1))
+  if [ "$running" -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
   fi
 done < "$table"
+wait
 
+killed=$(grep -lx killed "$work"/results/* 2>/dev/null | wc -l)
+survived=$(grep -lx survived "$work"/results/* 2>/dev/null | wc -l)
+broken=$(grep -lxE 'gone|broken' "$work"/results/* 2>/dev/null | wc -l)
 echo "mutants: $killed killed, $survived survived, $broken not built or line gone"
-[ "$survived" -eq 0 ]
+[ "$survived" -eq 0 ] && [ "$killed" -gt 0 ]
