@@ -327,6 +327,11 @@ module cur_idx_chunks #(
   logic  [                      P-1:0]                 cand_free_q;
   logic  [                      P-1:0][        BW-1:0] cand_block_q;
   logic  [                      P-1:0][    CountW-1:0] cand_pos_q;
+  logic  [                      P-1:0][    CountW-1:0] cand_total_q;
+  logic  [                      P-1:0][    CountW-1:0] cand_index_in_q;
+  logic  [                      P-1:0][    CountW-1:0] cand_weight_in_q;
+  logic  [                      P-1:0]                 cand_weights_q;
+  logic  [                      P-1:0]                 cand_after;
   logic  [                      P-1:0]                 cand_ok;
   logic  [                      P-1:0]                 port_pick;
   logic  [(P > 1 ? $clog2(P) : 1)-1:0]                 port_index;
@@ -377,18 +382,31 @@ module cur_idx_chunks #(
 
     assign quad_room[p] = (quad_count[p] + QuadCountW'(s4_valid_q && (s4_port_q == p)))
         < QuadCountW'(QuadDepth);
-    assign cand_ok[p] = cand_valid_q[p] && eligible[cand_group_q[p]] && quad_room[p];
-    assign load = sched_valid && (!cand_valid_q[p] || (deliver && port_pick[p])
-        || !eligible[cand_group_q[p]]);
+    // A candidate stays eligible until it is delivered, because eligible_q never runs ahead of
+    // the table, so the candidate needs no check of its group here.
+    assign cand_ok[p] = cand_valid_q[p] && quad_room[p];
+    assign load = sched_valid && (!cand_valid_q[p] || (deliver && port_pick[p]));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         cand_valid_q[p] <= 1'b0;
       end else if (load) begin
         cand_valid_q[p] <= 1'b1;
-      end else if ((deliver && port_pick[p]) || !eligible[cand_group_q[p]]) begin
+      end else if (deliver && port_pick[p]) begin
         cand_valid_q[p] <= 1'b0;
       end
+    end
+
+    // Judge the group as it will stand after this quad, from the counts seen at load
+    // The arrival counts only grow, so a stale count can only hold the group back a cycle.
+    always_comb begin
+      logic [CountW-1:0] next_end;
+      logic              index_ok;
+      logic              weight_ok;
+      next_end = cand_pos_q[p] + CountW'(8);
+      index_ok = (cand_index_in_q[p] >= next_end) || (cand_index_in_q[p] == cand_total_q[p]);
+      weight_ok = (cand_weight_in_q[p] >= next_end) || (cand_weight_in_q[p] == cand_total_q[p]);
+      cand_after[p] = !cand_last_q[p] && index_ok && (weight_ok || !cand_weights_q[p]);
     end
 
     // Address the four entries from the sent count
@@ -400,13 +418,17 @@ module cur_idx_chunks #(
         sent = sent_q[sched_group];
         left = count_q[sched_group] - sent;
         ring = sent[5:4];
-        cand_group_q[p] <= sched_group;
-        cand_block_q[p] <= ring_q[sched_group][ring];
-        cand_addr_q[p]  <= {ring_q[sched_group][ring], sent[3:2]};
-        cand_pos_q[p]   <= sent;
-        cand_count_q[p] <= (left >= CountW'(4)) ? 3'd4 : 3'(left);
-        cand_last_q[p]  <= left <= CountW'(4);
-        cand_free_q[p]  <= (left <= CountW'(4)) || (sent[3:2] == 2'b11);
+        cand_group_q[p]     <= sched_group;
+        cand_block_q[p]     <= ring_q[sched_group][ring];
+        cand_addr_q[p]      <= {ring_q[sched_group][ring], sent[3:2]};
+        cand_pos_q[p]       <= sent;
+        cand_count_q[p]     <= (left >= CountW'(4)) ? 3'd4 : 3'(left);
+        cand_last_q[p]      <= left <= CountW'(4);
+        cand_free_q[p]      <= (left <= CountW'(4)) || (sent[3:2] == 2'b11);
+        cand_total_q[p]     <= count_q[sched_group];
+        cand_index_in_q[p]  <= index_in_q[sched_group];
+        cand_weight_in_q[p] <= weight_in_q[sched_group];
+        cand_weights_q[p]   <= weights_q[sched_group];
       end
     end
   end
@@ -444,6 +466,7 @@ module cur_idx_chunks #(
       eligible_q <= '0;
     end else begin
       eligible_q <= eligible;
+      if (deliver) eligible_q[deliver_group] <= cand_after[port_index];
       if (deliver && cand_last_q[port_index]) act_q[deliver_group] <= 1'b0;
       if (grant_take) act_q[grant_target] <= 1'b1;
     end
@@ -579,6 +602,15 @@ module cur_idx_chunks #(
 
   a_deliver_eligible :
   assert property (@(posedge clk_i) disable iff (!rst_ni) deliver |-> eligible[deliver_group]);
+
+  a_offer_eligible :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (eligible_q & ~eligible) == '0);
+
+  for (genvar p = 0; p < P; p++) begin : g_cand_check
+    a_cand_eligible :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cand_valid_q[p] |-> eligible[cand_group_q[p]] && (port_q[cand_group_q[p]] == PortW'(p)));
+  end
 
   a_quad_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

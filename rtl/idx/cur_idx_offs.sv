@@ -52,11 +52,6 @@ module cur_idx_offs #(
     logic            last;   // last burst of the job
   } burst_t;
 
-  typedef struct packed {
-    logic                err;   // SLVERR or DECERR on this beat
-    logic [IdxDataW-1:0] data;
-  } read_beat_t;
-
   typedef enum logic [1:0] {
     TokElem  = 2'd0,
     TokEnd   = 2'd1,
@@ -270,37 +265,46 @@ module cur_idx_offs #(
   );
 
   // Buffer read data; a burst is used only once all its beats are in
-  // The error is kept per beat, because a failed beat stops the job at its own first entry.
+  // The error is kept per beat, because a failed beat stops the job at its own first entry. It
+  // sits in a FIFO of its own that moves in step with the data, so that the data FIFO stays
+  // within the largest flop array that synthesis accepts.
   localparam int unsigned DoneW = $clog2(Bursts + 1);
 
-  read_beat_t                read_beat;
-  read_beat_t                head_beat;
-  logic                      data_valid;
-  logic       [IdxDataW-1:0] data;
-  logic                      beat_err;
-  logic                      done_valid;
-  logic       [   DoneW-1:0] done_count_q;
-
-  assign read_beat.err  = r_i.resp[1];
-  assign read_beat.data = r_i.data;
+  logic                data_valid;
+  logic [IdxDataW-1:0] data;
+  logic                beat_err;
+  logic                done_valid;
+  logic [   DoneW-1:0] done_count_q;
 
   cur_fifo #(
-      .data_t(read_beat_t),
+      .data_t(logic [IdxDataW-1:0]),
       .Depth (DataBeats)
   ) u_data (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (r_valid_i),
       .in_ready_o (),
-      .in_data_i  (read_beat),
+      .in_data_i  (r_i.data),
       .out_valid_o(data_valid),
       .out_ready_i(beat_pop),
-      .out_data_o (head_beat),
+      .out_data_o (data),
       .count_o    ()
   );
 
-  assign data       = head_beat.data;
-  assign beat_err   = head_beat.err;
+  cur_fifo #(
+      .data_t(logic),
+      .Depth (DataBeats)
+  ) u_data_err (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (r_valid_i),
+      .in_ready_o (),
+      .in_data_i  (r_i.resp[1]),
+      .out_valid_o(),
+      .out_ready_i(beat_pop),
+      .out_data_o (beat_err),
+      .count_o    ()
+  );
 
   // Count bursts whose last beat is in
   assign done_valid = (done_count_q != '0);

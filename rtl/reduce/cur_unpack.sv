@@ -41,6 +41,8 @@ module cur_unpack #(
   // Bytes of a second tail beat that can still hold part of the scale and bias
   localparam int unsigned SpillBytes = 3;
   localparam int unsigned PairW = 32;
+  localparam int unsigned GroupLanes = 2;
+  localparam int unsigned Groups = (L + GroupLanes - 1) / GroupLanes;
   localparam logic [FpW-1:0] One = 32'h3F80_0000;
 
   typedef struct packed {
@@ -440,13 +442,13 @@ module cur_unpack #(
   // Multiply by the weight, or by the scale in an INT job
   // Every lane passes through a multiplier (by 1.0 when unweighted), which makes every NaN
   // canonical.
-  meta_t [LongStages:0] meta_q;
-  side_t [SideStages:0] side_q;
-  logic  [LineBits-1:0] operand_q;
-  logic  [LineBits-1:0] factor_q;
-  logic  [LineBits-1:0] product;
-  logic  [LineBits-1:0] sum;
-  logic  [LineBits-1:0] result;
+  meta_t [  LongStages:0] meta_q;
+  side_t [SideStages-1:0] side_q;
+  logic  [  LineBits-1:0] operand_q;
+  logic  [  LineBits-1:0] factor_q;
+  logic  [  LineBits-1:0] product;
+  logic  [  LineBits-1:0] sum;
+  logic  [  LineBits-1:0] result;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -460,7 +462,7 @@ module cur_unpack #(
     if (en) begin
       operand_q <= widened;
       factor_q  <= factor;
-      side_q    <= {side_q[SideStages-1:0], emit_side};
+      side_q    <= {side_q[SideStages-2:0], emit_side};
     end
   end
 
@@ -469,6 +471,19 @@ module cur_unpack #(
     long_ahead = 1'b0;
     for (int stage = 0; stage < LongStages - MulStages; stage++) begin
       long_ahead |= meta_q[stage].valid && meta_q[stage].dequant;
+    end
+  end
+
+  // Hold the last weight stage once per group of lanes, so that no register drives every
+  // multiplier. The copies are kept apart in synthesis, since equal registers would otherwise be
+  // joined.
+  (* keep *) logic [Groups-1:0][FpW-1:0] weight_copy_q;
+
+  always_ff @(posedge clk_i) begin
+    if (en) begin
+      for (int unsigned group = 0; group < Groups; group++) begin
+        weight_copy_q[group] <= side_q[SideStages-1].weight;
+      end
     end
   end
 
@@ -494,7 +509,7 @@ module cur_unpack #(
         .clk_i(clk_i),
         .en_i (en),
         .a_i  (sum[lane*32+:32]),
-        .b_i  (side_q[SideStages].weight),
+        .b_i  (weight_copy_q[lane/GroupLanes]),
         .y_o  (result[lane*32+:32])
     );
   end
