@@ -87,6 +87,9 @@ class Scenario:
     def memory_timing(self, lat_min=100, lat_max=600, ar_gap=20, r_gap=10, w_gap=20):
         self.cmd("MEM", lat_min, lat_max, ar_gap, r_gap, w_gap)
 
+    def slow(self, lo, hi, extra):
+        self.cmd("SLOW", lo, hi, extra)
+
     def tready(self, percent):
         self.cmd("TREADY", percent)
 

@@ -147,7 +147,7 @@ module tb_axi_mem #(
         b.addr = ar_addr_i;
         b.len  = ar_len_i;
         b.beat = 0;
-        b.due  = cycle + latency();
+        b.due  = cycle + latency() + extra_latency(ar_addr_i);
         if (read_order == 1) b.due = (b.due | 127) + 1;
         next_tag++;
         reads.push_back(b);

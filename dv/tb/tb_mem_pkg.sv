@@ -13,6 +13,9 @@ package tb_mem_pkg;
   // Memory timing, shared by every port
   int unsigned lat_min = 100;
   int unsigned lat_max = 600;
+  addr_t slow_lo = '1;
+  addr_t slow_hi = '0;
+  int unsigned slow_extra = 0;
   int unsigned ar_gap = 0;
   int unsigned r_gap = 0;
   int unsigned w_gap = 0;
@@ -96,6 +99,11 @@ package tb_mem_pkg;
 
   function automatic int unsigned latency();
     return $urandom_range(lat_max, lat_min);
+  endfunction
+
+  // Extra latency of reads that start in the slow address range
+  function automatic int unsigned extra_latency(addr_t addr);
+    return (addr >= slow_lo && addr <= slow_hi) ? slow_extra : 0;
   endfunction
 
   function automatic bit gap(int unsigned percent);

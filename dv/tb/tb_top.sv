@@ -420,6 +420,12 @@ module tb_top;
           r_gap   = d;
           w_gap   = e;
         end
+        "SLOW": begin
+          void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
+          slow_lo    = a;
+          slow_hi    = b;
+          slow_extra = c;
+        end
         "ORDER": begin
           void'($sscanf(line, "%s %h", cmd, a));
           read_order = a;
