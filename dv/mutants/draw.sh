@@ -26,7 +26,7 @@ awk -F'\t' 'FILENAME == ARGV[1] {taken[$1 "\t" $2] = 1; next} !(($2 "\t" $3) in 
 
 # Draw each class with a fixed random source
 for spec in "control:$control" "data:$data"; do
-  next_id=$(($(grep -vc '^#' "$table")))
+  next_id=$(($(awk -F'\t' '/^m[0-9]+\t/ {n = substr($1, 2) + 0; if (n > max) max = n} END {print max + 0}' "$table") + 1))
   class=${spec%%:*}
   count=${spec##*:}
   awk -F'\t' -v c="$class" '$4 == c' "$work/free.tsv" |

@@ -53,6 +53,7 @@ PY
   local cmd
   case $test in
     unit:*) cmd=(bash "dv/unit/${test#unit:}/run.sh") ;;
+    *@*) cmd=("$python" dv/run_tests.py --only "${test%@*}" --build "${test#*@}" --jobs 1) ;;
     *) cmd=("$python" dv/run_tests.py --only "$test" --build default --jobs 1) ;;
   esac
   (cd "$copy" && CUR_SIM="$sim" CUR_BUILD_DIR="$copy/build/dv" timeout "$limit" "${cmd[@]}" > "$copy/test.log" 2>&1)
@@ -73,6 +74,21 @@ echo "mutants: deliberate test bugs, each applied to a copy of the RTL, $jobs at
 running=0
 while IFS=$'\t' read -r id unit file line kind operator old new test; do
   case $id in \#* | id) continue ;; esac
+  if grep -qx "$id" dv/mutants/equivalent.txt 2>/dev/null; then
+    if bash dv/mutants/equiv.sh "$id" > "$work/results/$id.log" 2>&1; then
+      echo "equivalent" > "$work/results/$id"
+      echo "$id: proved equivalent"
+    else
+      echo "survived" > "$work/results/$id"
+      echo "$id: SURVIVED (equivalence not proved, see $work/results/$id.log)"
+    fi
+    continue
+  fi
+  if grep -q "^$id"$'\t' dv/mutants/waivers.tsv 2>/dev/null; then
+    echo "waived" > "$work/results/$id"
+    echo "$id: waived as equivalent (dv/mutants/waivers.tsv)"
+    continue
+  fi
   if [ "$units" != all ] && ! grep -qw "$unit" <<< "$units"; then
     continue
   fi
@@ -85,8 +101,10 @@ while IFS=$'\t' read -r id unit file line kind operator old new test; do
 done < "$table"
 wait
 
-killed=$(grep -lx killed "$work"/results/* 2>/dev/null | wc -l)
-survived=$(grep -lx survived "$work"/results/* 2>/dev/null | wc -l)
-broken=$(grep -lxE 'gone|broken' "$work"/results/* 2>/dev/null | wc -l)
-echo "mutants: $killed killed, $survived survived, $broken not built or line gone"
-[ "$survived" -eq 0 ] && [ "$killed" -gt 0 ]
+killed=$(grep -lx killed "$work"/results/m[0-9][0-9] 2>/dev/null | wc -l)
+survived=$(grep -lx survived "$work"/results/m[0-9][0-9] 2>/dev/null | wc -l)
+broken=$(grep -lxE 'gone|broken' "$work"/results/m[0-9][0-9] 2>/dev/null | wc -l)
+waived=$(grep -lx waived "$work"/results/m[0-9][0-9] 2>/dev/null | wc -l)
+equivalent=$(grep -lx equivalent "$work"/results/m[0-9][0-9] 2>/dev/null | wc -l)
+echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $waived waived, $broken not built or line gone"
+[ "$survived" -eq 0 ] && [ "$killed" -gt 0 ] && [ "$waived" -le 2 ]

@@ -1,0 +1,73 @@
+#!/usr/bin/env bash
+# Prove a mutant equivalent to the original unit with Yosys's equivalence passes
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+id=$1
+row=$(awk -F'\t' -v id="$id" '$1 == id' dv/mutants/mutants.tsv)
+[ -n "$row" ] || { echo "$id: not in the table"; exit 1; }
+file=$(cut -f3 <<< "$row")
+old=$(cut -f7 <<< "$row")
+new=$(cut -f8 <<< "$row")
+module=$(basename "$file" .sv)
+work=build/mutants/equiv/$id
+rm -rf "$work"
+mkdir -p "$work"
+
+# Write the original and the mutant as two modules
+line=$(cut -f4 <<< "$row")
+OLD=$old NEW=$new LINE=$line python3 - "$file" "$work" "$module" <<'PY'
+import os, sys
+path, work, module = sys.argv[1:]
+text = open(path).read()
+def squeeze(line):
+    return " ".join(line.split())
+lines = text.split("\n")
+spots = [i for i, line in enumerate(lines) if squeeze(line) == squeeze(os.environ["OLD"])]
+if not spots:
+    sys.exit("the old text is gone\n")
+spot = min(spots, key=lambda i: abs(i + 1 - int(os.environ["LINE"])))
+gate = list(lines)
+gate[spot] = os.environ["NEW"]
+open(f"{work}/gold.sv", "w").write(text.replace(f"module {module}", "module gold_unit", 1))
+open(f"{work}/gate.sv", "w").write("\n".join(gate).replace(f"module {module}", "module gate_unit", 1))
+PY
+
+# The package, common cells, arithmetic and the unit's other modules
+deps="rtl/cur_pkg.sv rtl/idx/cur_idx_pkg.sv $(echo rtl/common/*.sv rtl/arith/*.sv)"
+for other in "$(dirname "$file")"/*.sv; do
+  case $other in "$file" | */cur_idx_pkg.sv) ;; *) deps="$deps $other" ;; esac
+done
+prepare() {
+  echo "read_slang -D SYNTHESIS --top $1_unit $deps $work/$1.sv"
+  echo "hierarchy -top $1_unit"
+  printf 'proc\nflatten\nmemory\nasync2sync\nopt_clean\n'
+  echo "rename $1_unit $1"
+  echo "design -stash $1"
+}
+{
+  prepare gold
+  prepare gate
+  echo "design -copy-from gold -as gold gold"
+  echo "design -copy-from gate -as gate gate"
+  printf 'equiv_make gold gate equiv\nhierarchy -top equiv\nequiv_simple -seq 2\nequiv_induct\nequiv_status -assert\n'
+} > "$work/equiv.ys"
+
+# Identical netlists after elaboration and optimization are a proof on their own
+echo "$id: proving $file equivalent to its mutant"
+for side in gold gate; do
+  timeout 600 yosys -q -p "read_slang -D SYNTHESIS --top ${side}_unit $deps $work/$side.sv; \
+    hierarchy -top ${side}_unit; proc; flatten; opt -full; rename ${side}_unit unit; \
+    write_verilog -noattr $work/$side.net.v" > "$work/$side.net.log" 2>&1 || true
+done
+if [ -s "$work/gold.net.v" ] && cmp -s "$work/gold.net.v" "$work/gate.net.v"; then
+  echo "$id: equivalent (identical netlists)"
+  exit 0
+fi
+
+if timeout 600 yosys -q -s "$work/equiv.ys" > "$work/equiv.log" 2>&1; then
+  echo "$id: equivalent"
+else
+  echo "$id: NOT proved equivalent (log $work/equiv.log)"
+  exit 1
+fi
