@@ -54,3 +54,19 @@ def halt_sticky(s):
 
 TESTS.append(dict(name="halt_sticky", builds=["default"], seed=73, build=halt_sticky,
                   doc="a halted ring stays halted until software writes enable"))
+
+
+def chunk_sizes(s):
+    # Every chunk size the other tests leave out, with bags of C - 1, C and C + 1 indices
+    s.memory_timing(100, 300, 10, 10, 10)
+    rows = 400
+    jobs = []
+    for log2_chunk in (5, 7, 9, 10, 11):
+        c = 1 << log2_chunk
+        bags = [[int(i) for i in s.rng.integers(0, rows, n)] for n in (c - 1, c, c + 1, 3)]
+        jobs.append(s.job(bags=bags, dim=3, rows=rows, log2_chunk=log2_chunk))
+    run_jobs(s, jobs)
+
+
+TESTS.append(dict(name="chunk_sizes", builds=BOTH, seed=74, build=chunk_sizes,
+                  doc="C = 32, 128, 512, 1,024 and 2,048 with bags of C - 1, C and C + 1"))
