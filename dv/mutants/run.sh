@@ -86,7 +86,7 @@ while IFS=$'\t' read -r id unit file line kind operator old new test; do
   fi
   if grep -q "^$id"$'\t' dv/mutants/waivers.tsv 2>/dev/null; then
     echo "waived" > "$work/results/$id"
-    echo "$id: waived as equivalent (dv/mutants/waivers.tsv)"
+    echo "$id: waived, with its reason in dv/mutants/waivers.tsv"
     continue
   fi
   if [ "$units" != all ] && ! grep -qw "$unit" <<< "$units"; then

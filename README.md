@@ -92,7 +92,7 @@ test that measured it.
 | Target 3: idle engine, one-row bag, D = 64, FP32 output | at most 40 cycles | 28 cycles | `target_idle_latency` |
 | Round-robin over a port's reducers, one reducer with two thirds of the chunks | at least 90% | 98% (reduced build 97%) | `round_robin_ports` |
 | Line and branch coverage of the RTL, default and reduced builds | 90% each | 99.3% lines, 98.1% branches, 114 of 119 cover points | `make coverage` |
-| Clock of the default build, ASAP7 slow corner, synthesis estimate | 575 MHz (1,739 ps) | met with 12 ps of slack, on the tree before the last merge change | `make synth` |
+| Clock of the default build, ASAP7 slow corner, synthesis estimate | 575 MHz (1,739 ps) | met with 12 ps of slack (2.19 million cells, 444,772 um2 with macros) | `make synth` |
 
 ## Known issues
 
@@ -103,9 +103,8 @@ test that measured it.
   model-checked, but no RTL or test exists yet.
 - `make pnr` (place and route of the reduced build, equivalence of the routed netlist, and the
   gate-level test started from X) has not been set up or run.
-- `make synth` was last run before the final change to the merge unit, whose entry accept path
-  grew deeper. The default build is about 2.2 million cells, and hold timing is not checked
-  before layout.
+- `make synth` meets the clock by an estimate of the layout, with 12 ps to spare on a gather
+  address path. Hold timing is not checked before layout, and `make synth` is not part of CI.
 - The formal proofs are bounded (depths 9 to 17 cycles, listed in `doc/formal.rst`). The merge
   proofs do not reach a combine, so deep stacks and window wrap are checked only by simulation
   with the same properties bound in.
