@@ -91,7 +91,7 @@ test that measured it.
 | Target 2 workload at C = 16 | at most 130,240 cycles | 119,574 cycles | `target2_c16` |
 | Target 3: idle engine, one-row bag, D = 64, FP32 output | at most 40 cycles | 28 cycles | `target_idle_latency` |
 | Round-robin over a port's reducers, one reducer with two thirds of the chunks | at least 90% | 98% (reduced build 97%) | `round_robin_ports` |
-| Line and branch coverage of the RTL, default and reduced builds | 90% each | 99.3% lines, 98.1% branches, 114 of 119 cover points | `make coverage` |
+| Line and branch coverage of the RTL, default and reduced builds | 90% each | 99.3% lines, 98.1% branches, 116 of 119 cover points | `make coverage` |
 | Clock of the default build, ASAP7 slow corner, synthesis estimate | 575 MHz (1,739 ps) | met with 12 ps of slack (2.19 million cells, 444,772 um2 with macros) | `make synth` |
 
 ## Known issues
@@ -115,7 +115,7 @@ test that measured it.
 - Under Verilator the job-table stability assertion of the register block fires although the
   entry is unchanged, so the coverage run waives that one assertion (`dv/coverage/sim.sh`).
   `make test` still checks it.
-- Five cover points are not hit: C = 512 and 2,048 (a test for them was added after the last
-  coverage run), SLVERR seen on ports 2 and 3, and a reset while the stream is valid.
+- Three cover points are not hit: SLVERR seen on ports 2 and 3, and a reset while the stream
+  is valid.
 - Two mutants (m22, m25) are waived because they change only when a weighted chunk takes its
   slot, never a result. Two more (m02, m20) are proved equivalent by `dv/mutants/equiv.sh`.
