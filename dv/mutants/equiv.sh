@@ -16,22 +16,9 @@ mkdir -p "$work"
 
 # Write the original and the mutant as two modules
 line=$(cut -f4 <<< "$row")
-OLD=$old NEW=$new LINE=$line python3 - "$file" "$work" "$module" <<'PY'
-import os, sys
-path, work, module = sys.argv[1:]
-text = open(path).read()
-def squeeze(line):
-    return " ".join(line.split())
-lines = text.split("\n")
-spots = [i for i, line in enumerate(lines) if squeeze(line) == squeeze(os.environ["OLD"])]
-if not spots:
-    sys.exit("the old text is gone\n")
-spot = min(spots, key=lambda i: abs(i + 1 - int(os.environ["LINE"])))
-gate = list(lines)
-gate[spot] = os.environ["NEW"]
-open(f"{work}/gold.sv", "w").write(text.replace(f"module {module}", "module gold_unit", 1))
-open(f"{work}/gate.sv", "w").write("\n".join(gate).replace(f"module {module}", "module gate_unit", 1))
-PY
+python3 dv/mutants/apply.py "$file" "$work/gate.sv" "$old" "$new" "$line"
+sed "0,/module $module/s//module gold_unit/" "$file" > "$work/gold.sv"
+sed -i "0,/module $module/s//module gate_unit/" "$work/gate.sv"
 
 # The package, common cells, arithmetic and the unit's other modules
 deps="rtl/cur_pkg.sv rtl/idx/cur_idx_pkg.sv $(echo rtl/common/*.sv rtl/arith/*.sv)"

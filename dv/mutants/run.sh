@@ -22,21 +22,7 @@ run_one() {
   cp -r rtl dv tools syn formal Makefile "$copy"/
 
   # Apply the fault at its line, or where the old text moved to
-  if ! OLD=$old NEW=$new LINE=$line "$python" - "$copy/$file" <<'PY'; then
-import os, sys
-path = sys.argv[1]
-lines = open(path).read().split("\n")
-old, new, line = os.environ["OLD"], os.environ["NEW"], int(os.environ["LINE"])
-def squeeze(text):
-    return " ".join(text.split())
-spots = [i for i, text in enumerate(lines) if squeeze(text) == squeeze(old)]
-if not spots:
-    sys.exit(1)
-spot = min(spots, key=lambda i: abs(i + 1 - line))
-indent = lines[spot][: len(lines[spot]) - len(lines[spot].lstrip())]
-lines[spot] = indent + new
-open(path, "w").write("\n".join(lines))
-PY
+  if ! "$python" dv/mutants/apply.py "$copy/$file" "$copy/$file" "$old" "$new" "$line" 2> /dev/null; then
     echo "gone" > "$result"
     echo "$id: line gone ($file:$line)"
     return
