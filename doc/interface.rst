@@ -29,8 +29,8 @@ once, and a merge tree combines the chunk results in a fixed order.
 Status
 ------
 
-The training variant is specified here but not built yet. Other features that
-are not built yet are listed in the known-issues list of the README.
+Features that are not built yet are listed in the known-issues list of the
+README.
 
 Build parameters
 ----------------
@@ -162,6 +162,10 @@ The structs carry these signals, named in lower case (for example
      - TDATA[511:0], TKEEP[63:0], TLAST, TUSER[34:0], TVALID
    * - ``axis_rsp_t``
      - TREADY
+   * - ``wr_axi_req_t``
+     - AW (ID[7:0], ADDR[63:0], LEN[7:0], SIZE, BURST, CACHE, PROT), AWVALID, W (DATA[511:0], STRB[63:0], LAST), WVALID, BREADY
+   * - ``wr_axi_rsp_t``
+     - AWREADY, WREADY, B (ID[7:0], RESP), BVALID
 
 AXI4 signals that the structs do not carry (lock, QoS, region and user) must be
 tied to their default values at integration. The block drives ARCACHE, AWCACHE,
@@ -263,11 +267,50 @@ Training write port
 -------------------
 
 The training variant writes a pooled row of bag b at output base + b x output
-stride, at any byte alignment, with WSTRB set on exactly the row's bytes. A
-backward job writes each updated table row at its own address in the table
-format and each Adagrad state word at state base + 4 x index. Write bursts are
-INCR with 64-byte beats and never cross a 4 KB boundary. The block chooses the
-AWIDs, and the memory may return B responses of different IDs in any order.
+stride, at any byte alignment, with WSTRB set on exactly the row's bytes (D x b
+bytes, b as in the output stream above). A backward job writes each updated
+table row at its own address in the table format and each Adagrad state word at
+state base + 4 x index.
+
+Every write burst has AWSIZE of 6 (64 bytes), INCR, an AWADDR that is a multiple
+of 64 and an AWLEN of at most 63, and it never crosses a 4 KB boundary. A write
+of a row that touches two 4 KB pages is two bursts. WSTRB is set on exactly the
+bytes that the write carries, and every beat of a burst has at least one strobe
+set. W beats follow the order of the AW transfers, and the block never starts a
+burst's W beats before its AW transfer. Several bursts are outstanding at once.
+The block chooses the AWIDs, no two outstanding bursts share one, and the memory
+may return B responses in any order. BREADY is high in every cycle outside
+reset.
+
+Pooled rows of one job are written in bag order, but their responses and so
+their arrival in memory are unordered. A forward job completes after the
+responses of all its writes have arrived.
+
+Backward reads
+--------------
+
+A backward job reads through row port 0 only. It reads three kinds of data, each
+as a row read above (64-byte lines of one 4 KB page per read, ARSIZE 6, INCR):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Read
+     - Bytes
+     - When
+   * - gradient row of bag b
+     - 4D bytes at gradient base + b x gradient stride
+     - once per bag, before the bag's first update, and only for a bag with at least one index that updates
+   * - table row of index i
+     - 4D (FP32) or 2D (BF16) bytes at table base + i x row stride
+     - once per update
+   * - state word of index i
+     - 4 bytes at state base + 4 x i
+     - once per Adagrad update, before the row read
+
+Gradient rows may sit at any byte alignment. In mean pooling the index port
+reads each bag's indices twice, once to count n and once for the updates.
 
 Interrupts
 ----------
@@ -639,6 +682,8 @@ error) and emits nothing, and the ring goes on:
 * the row format is above 4, the output format is 3, or op is 2 or 3,
 * pooling is weighted sum and weights are not enabled,
 * op is backward in the inference variant, or op is backward with max pooling,
+* op is backward with the Adagrad optimizer and the state base is not a
+  multiple of 4,
 * the offsets or indices address is not aligned to its element size, or
   weights are enabled and the weights address is not a multiple of 4.
 
@@ -963,18 +1008,26 @@ Backward errors
 
 A backward job stops at an index position p, and the record gives the bag and
 position of p, with bags emitted equal to the number of bags whose every
-update was applied.
+update was applied. A job without an error gives bags emitted = B.
 
 * An out-of-range index under the abort policy (0x04) is found in batch order
   before any update of it starts. Every update before p is applied and none at
   or after p, so the table and state images are exact.
+* An offset error (0x02, 0x03 or a read error on an offsets beat) at bag f
+  stops the job at position 0 of bag f, with the bag as in Forward errors.
+  Every update of bags 0 to f - 1 is applied and none after.
+* A software abort (0x06) stops the job at the first position p that has not
+  yet entered the hazard table. Every update before p is applied and none at or
+  after p. When every position had already entered, the job completes with its
+  own outcome.
 * A read error (0x05) on the index, weight, gradient, row or state read of p, or
   a write error (0x07) on its row or state write, stops the index stream. The
   block issues nothing new, collects the responses of the reads and writes it
   has issued and then completes. Updates of other positions that were already
   issued may have been applied, and the rows and state words that the batch
   names are not specified. Rows that the batch does not name are unchanged. If
-  several accesses fail, p is the earliest of them in batch order.
+  several accesses fail, p is the earliest of them in batch order. A gradient
+  read error belongs to the first position of its bag that updates.
 
 Ring errors
 -----------
@@ -1082,4 +1135,4 @@ counterexamples that led to a rule is repeated by a top-level test.
      - skip_release_deadlock
    * - In the update unit, an index whose hazard entry is released in the cycle
        it is looked up waits one cycle, so it cannot park behind a freed entry.
-     - none yet, because the training variant is not built
+     - same_row_release

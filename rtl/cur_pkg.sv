@@ -113,6 +113,10 @@ package cur_pkg;
   localparam int unsigned SlotWords = 128;
   localparam int unsigned IdxBlockEntries = 16;
   localparam int unsigned MergeBlockLines = 4;
+  localparam int unsigned HazardEntries = 256;
+  localparam int unsigned ParkedEntries = 64;
+  localparam int unsigned GradWords = 4096;
+  localparam int unsigned UpdLanes = 16;
 
   // Named widths
   localparam int unsigned AddrW = 64;
@@ -139,6 +143,10 @@ package cur_pkg;
   localparam int unsigned DescIdxW = 16;
   localparam int unsigned IndexW = 64;
   localparam int unsigned AxisUserW = 35;
+  localparam int unsigned WrIdW = 8;
+  localparam int unsigned WrTagW = 10;
+  localparam int unsigned WrBytesW = 13;
+  localparam int unsigned HazW = 8;
 
   // Derived sizes
   function automatic int unsigned lines_per_slot(cfg_t cfg);
@@ -507,7 +515,14 @@ package cur_pkg;
     logic [InChunkW-1:0] pos;         // position in chunk
     status_e             status;      // RdErr: OutOfRange or ReadError
     logic [FpW-1:0]      weight;
+    logic                upd;         // update unit read: plain bytes, delivered to update
   } rd_t;
+
+  // Update unit reads on port 0: rd_t.win carries the hazard entry or gradient slot, rd_t.slot the
+  // kind below, and the rob hands the beats to the update unit instead of a reducer
+  localparam logic [SlotW-1:0] UpdRdGrad = 3'd0;
+  localparam logic [SlotW-1:0] UpdRdRow = 3'd1;
+  localparam logic [SlotW-1:0] UpdRdState = 3'd2;
 
   // rob to unpack: one beat of a row, or one no-read entry
   typedef struct packed {
@@ -602,6 +617,82 @@ package cur_pkg;
     logic [BagW-1:0] error_bag;
     logic [31:0]     error_pos;
   } done_t;
+
+  // 512-bit AXI4 write port (training)
+  typedef struct packed {
+    logic [WrIdW-1:0] id;
+    logic [AddrW-1:0] addr;
+    logic [7:0]       len;
+    logic [2:0]       size;
+    logic [1:0]       burst;
+    logic [3:0]       cache;
+    logic [2:0]       prot;
+  } wr_aw_t;
+
+  typedef struct packed {
+    logic [RowDataW-1:0]   data;
+    logic [RowDataW/8-1:0] strb;
+    logic                  last;
+  } wr_w_t;
+
+  typedef struct packed {
+    logic [WrIdW-1:0] id;
+    logic [1:0]       resp;
+  } wr_b_t;
+
+  typedef struct packed {
+    wr_aw_t aw;
+    logic   aw_valid;
+    wr_w_t  w;
+    logic   w_valid;
+    logic   b_ready;
+  } wr_axi_req_t;
+
+  typedef struct packed {
+    logic  aw_ready;
+    logic  w_ready;
+    wr_b_t b;
+    logic  b_valid;
+  } wr_axi_rsp_t;
+
+  // Write client to the write port: one command, then its data beats in memory layout (byte n of
+  // beat k lands at (addr & ~63) + 64k + n); the port derives the strobes from addr and bytes
+  typedef struct packed {
+    logic [AddrW-1:0]    addr;
+    logic [WrBytesW-1:0] bytes;  // 1 to 4,096
+    logic [WrTagW-1:0]   tag;
+  } wcmd_t;
+
+  typedef struct packed {
+    logic [RowDataW-1:0] data;
+    logic                last;
+  } wdata_t;
+
+  // One response per command, after the responses of all its bursts
+  typedef struct packed {
+    logic [WrTagW-1:0] tag;
+    logic              err;  // SLVERR or DECERR on any burst of the command
+  } wresp_t;
+
+  // idx to update: backward index positions in batch order
+  typedef enum logic [1:0] {
+    BwdIndex = 2'd0,  // one index position
+    BwdEmpty = 2'd1,  // a bag without index positions
+    BwdEnd   = 2'd2   // closes the job
+  } bwd_kind_e;
+
+  typedef struct packed {
+    bwd_kind_e         kind;
+    logic [JobW-1:0]   job;
+    logic [BagW-1:0]   bag;       // END: bag count, or the bag of the offset error
+    logic [31:0]       pos;       // position within the bag
+    logic              bag_last;  // last position of its bag
+    logic [LenW-1:0]   count;     // mean pooling: non-padding positions of the bag
+    logic              err;       // the position's index or weight read failed
+    status_e           status;    // END: OK or the offset error
+    logic [IndexW-1:0] index;
+    logic [FpW-1:0]    weight;
+  } bwd_t;
 
   // Register map (byte addresses)
   localparam logic [11:0] RegId = 12'h000;

@@ -536,6 +536,7 @@ module cur_gather #(
     rd_next.pos        = head.tag.pos;
     rd_next.status     = head.status;
     rd_next.weight     = head.tag.weight;
+    rd_next.upd        = 1'b0;
     if (head.kind == RdRow) begin
       if (!piece_q) begin
         rd_next.addr   = {head.addr[AddrW-1:BeatBits], {BeatBits{1'b0}}};
