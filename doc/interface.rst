@@ -934,7 +934,15 @@ and the chunk results combine in the merge tree above.
 
 Updates to one row apply in batch order, and each one reads the row and state
 written by the previous one, so no update is lost. Updates to different rows
-may proceed in any order. A backward job completes when every write response
+may proceed in any order.
+
+The block tracks rows in flight in a hazard table of 256 entries. The entry of
+index i is the XOR of the eight bytes of i (as a 64-bit value), so rows 0x001
+and 0x100 share an entry. An update whose entry is busy waits in a store of 64
+parked updates behind the update that holds the entry, and later updates of
+other entries go on. Two rows that share an entry are serialized like one row,
+which changes timing only. While the parked store is full the index stream
+waits. A backward job completes when every write response
 has arrived.
 
 Errors
