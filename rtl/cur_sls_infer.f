@@ -32,4 +32,5 @@ rtl/merge/cur_merge_proc.sv
 rtl/merge/cur_merge.sv
 rtl/post/cur_post.sv
 rtl/out/cur_out_stream.sv
+rtl/cur_sls_core.sv
 rtl/cur_sls_infer.sv
