@@ -12,6 +12,11 @@ package cur_update_pkg;
   localparam int unsigned RowLineW = $clog2(MaxDim / UpdLanes);
   localparam int unsigned LineDataW = UpdLanes * FpW;
 
+  // Fixed latencies of the divider, the square root and the Adagrad rate chain
+  localparam int unsigned DivLatency = 30;
+  localparam int unsigned SqrtLatency = 27;
+  localparam int unsigned RateLatency = 2 * DivLatency + SqrtLatency + 12;
+
   // Write tags: kind and hazard entry
   localparam logic [1:0] WrTagRow = 2'd0;
   localparam logic [1:0] WrTagState = 2'd1;
