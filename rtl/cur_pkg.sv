@@ -99,6 +99,167 @@ package cur_pkg;
       training: 1'b1
   };
 
+  localparam cfg_t CfgTrainingReduced = '{
+      ports: 1,
+      reducers: 2,
+      lanes: 8,
+      reads: 256,
+      rob_beats: 512,
+      slots: 8,
+      acc_words: 1024,
+      merge_words: 32768,
+      window: 256,
+      jobs: 4,
+      idx_blocks: 256,
+      idx_unslotted: 32,
+      training: 1'b1
+  };
+
+  localparam cfg_t CfgTrainingSmallest = '{
+      ports: 1,
+      reducers: 2,
+      lanes: 8,
+      reads: 32,
+      rob_beats: 512,
+      slots: 8,
+      acc_words: 1024,
+      merge_words: 32768,
+      window: 256,
+      jobs: 2,
+      idx_blocks: 256,
+      idx_unslotted: 32,
+      training: 1'b1
+  };
+
+  localparam cfg_t CfgTrainingLargest = '{
+      ports: 4,
+      reducers: 16,
+      lanes: 32,
+      reads: 256,
+      rob_beats: 512,
+      slots: 8,
+      acc_words: 1024,
+      merge_words: 32768,
+      window: 256,
+      jobs: 8,
+      idx_blocks: 256,
+      idx_unslotted: 32,
+      training: 1'b1
+  };
+
+  // Inference builds at the corners of the parameter range
+  localparam cfg_t CfgTwoPorts = '{
+      ports: 2,
+      reducers: 8,
+      lanes: 16,
+      reads: 256,
+      rob_beats: 512,
+      slots: 8,
+      acc_words: 1024,
+      merge_words: 32768,
+      window: 256,
+      jobs: 4,
+      idx_blocks: 256,
+      idx_unslotted: 32,
+      training: 1'b0
+  };
+
+  localparam cfg_t CfgTwoReducers = '{
+      ports: 4,
+      reducers: 2,
+      lanes: 16,
+      reads: 256,
+      rob_beats: 512,
+      slots: 8,
+      acc_words: 1024,
+      merge_words: 32768,
+      window: 256,
+      jobs: 4,
+      idx_blocks: 256,
+      idx_unslotted: 32,
+      training: 1'b0
+  };
+
+  localparam cfg_t CfgThreeReducers = '{
+      ports: 4,
+      reducers: 3,
+      lanes: 16,
+      reads: 256,
+      rob_beats: 512,
+      slots: 8,
+      acc_words: 1024,
+      merge_words: 32768,
+      window: 256,
+      jobs: 4,
+      idx_blocks: 256,
+      idx_unslotted: 32,
+      training: 1'b0
+  };
+
+  localparam cfg_t CfgTwelveReducers = '{
+      ports: 4,
+      reducers: 12,
+      lanes: 16,
+      reads: 256,
+      rob_beats: 512,
+      slots: 8,
+      acc_words: 1024,
+      merge_words: 32768,
+      window: 256,
+      jobs: 4,
+      idx_blocks: 256,
+      idx_unslotted: 32,
+      training: 1'b0
+  };
+
+  localparam cfg_t CfgSixteenReducers = '{
+      ports: 4,
+      reducers: 16,
+      lanes: 8,
+      reads: 256,
+      rob_beats: 512,
+      slots: 8,
+      acc_words: 1024,
+      merge_words: 32768,
+      window: 256,
+      jobs: 4,
+      idx_blocks: 256,
+      idx_unslotted: 32,
+      training: 1'b0
+  };
+
+  localparam cfg_t CfgReads64 = '{
+      ports: 4,
+      reducers: 8,
+      lanes: 16,
+      reads: 64,
+      rob_beats: 512,
+      slots: 8,
+      acc_words: 1024,
+      merge_words: 32768,
+      window: 256,
+      jobs: 4,
+      idx_blocks: 256,
+      idx_unslotted: 32,
+      training: 1'b0
+  };
+
+  localparam cfg_t CfgReads128 = '{
+      ports: 4,
+      reducers: 8,
+      lanes: 16,
+      reads: 128,
+      rob_beats: 512,
+      slots: 8,
+      acc_words: 1024,
+      merge_words: 32768,
+      window: 256,
+      jobs: 4,
+      idx_blocks: 256,
+      idx_unslotted: 32,
+      training: 1'b0
+  };
+
   // Fixed limits of the specification
   localparam int unsigned MaxDim = 1024;
   localparam int unsigned MaxPorts = 4;
