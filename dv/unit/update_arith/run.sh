@@ -51,6 +51,7 @@ for seed in 1 2; do
     exit 1
   fi
   run tb_div_sqrt "$seed" "$OUT/v$seed"
+  run tb_rate "$seed" "$OUT/v$seed"
 done
 
 if [ "$failed" -eq 0 ]; then

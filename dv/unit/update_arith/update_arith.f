@@ -5,4 +5,7 @@ rtl/arith/cur_fp_add.sv
 rtl/arith/cur_fp_mul.sv
 rtl/arith/cur_fp_div.sv
 rtl/arith/cur_fp_sqrt.sv
+rtl/update/cur_update_delay.sv
+rtl/update/cur_update_rate.sv
 dv/unit/update_arith/tb_div_sqrt.sv
+dv/unit/update_arith/tb_rate.sv
