@@ -13,6 +13,7 @@ MIN_LOG2_CHUNK = 4
 MAX_LOG2_CHUNK = 12
 MAX_DIM = 1024
 JOBS = 4
+MEASURED = [(64, 4), (1024, 4)]
 SLOTS = 64
 
 SPECIALS = [
@@ -272,13 +273,16 @@ def sum_batches(rng, batches, requests):
             dim = rng.choice([rng.randint(1, MAX_DIM), rng.randint(1, 80), 64, 1024,
                               16 * rng.randint(1, 64), rng.randint(1, 20)])
             jobs.append((dim, rng.randint(MIN_LOG2_CHUNK, MAX_LOG2_CHUNK)))
-        if batch == 0:
-            jobs[0] = (64, 4)
+        # The first two batches measure the rate at D = 64 and D = 1,024 with C = 16
+        if batch < len(MEASURED):
+            jobs = [MEASURED[batch]] * JOBS
         entries = []
         for slot in rng.sample(range(SLOTS), requests):
             job = rng.randrange(JOBS)
             dim, log2_chunk = jobs[job]
             style = rng.choice(["normal", "normal", "normal", "tiny", "special", "zero"])
+            if batch < len(MEASURED):
+                style = "normal"
             exponent = rng.randint(20, 200)
             grad = [grad_value(rng, style, exponent) for _ in range(dim)]
             scale = rng.choice([0x3F800000, ref_div(0x3F800000, ref_from_uint(rng.randint(1, 500))),
@@ -298,7 +302,7 @@ def main():
     parser.add_argument("--out", required=True, help="output directory")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=20000, help="random operations per unit")
-    parser.add_argument("--batches", type=int, default=12, help="ordered sum batches")
+    parser.add_argument("--batches", type=int, default=24, help="ordered sum batches")
     parser.add_argument("--requests", type=int, default=40, help="ordered sum requests per batch")
     args = parser.parse_args()
     rng = random.Random(args.seed)

@@ -35,7 +35,7 @@ run() {
   cmd=${cmd//\{workdir\}/$OUT}
   echo "update_arith: $top, seed $seed"
   if timeout 150 $cmd >"$log" 2>&1 && grep -q ": PASS$" "$log"; then
-    grep -E "^(div|sqrt|rate|sum)" "$log" | grep -v PASS | sed 's/^/  /'
+    grep -E "^(div|sqrt|rate|sum)" "$log" | grep -vE "PASS|batch" | sed 's/^/  /'
   else
     grep -vE "^ +Time:" "$log" | tail -20
     echo "update_arith: $top, seed $seed failed"
@@ -52,6 +52,7 @@ for seed in 1 2; do
   fi
   run tb_div_sqrt "$seed" "$OUT/v$seed"
   run tb_rate "$seed" "$OUT/v$seed"
+  run tb_sum "$seed" "$OUT/v$seed"
 done
 
 if [ "$failed" -eq 0 ]; then
