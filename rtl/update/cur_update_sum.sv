@@ -36,7 +36,7 @@ module cur_update_sum
   localparam int unsigned Requests = 32;
   localparam int unsigned ChunkCountW = $clog2(MaxDim / (1 << MinLog2Chunk) + 1);
   localparam int unsigned LinesW = RowLineW + 1;
-  localparam int unsigned Partials = 32;
+  localparam int unsigned Partials = 64;
   localparam int unsigned PartialW = $clog2(Partials);
   localparam int unsigned StackDepth = 8;
   localparam int unsigned StackW = $clog2(StackDepth);

@@ -9,6 +9,7 @@ module tb_sum;
   localparam int unsigned Jobs = Cfg.jobs;
   localparam int unsigned MaxOutstanding = 8;
   localparam int unsigned MeasuredBatches = 2;
+  localparam int unsigned MeasuredLatency = 8;
 
   typedef struct {
     sreq_t          req;
@@ -64,6 +65,7 @@ module tb_sum;
   logic [FpW-1:0] grad[GradSlots][MaxDim];
   line_read_t reads[$];
   int max_latency = 0;
+  int fixed_latency = 0;
   bit stalls = 1'b1;
   int outstanding = 0;
   int errors = 0;
@@ -76,7 +78,7 @@ module tb_sum;
     line_read_t read;
     longint due;
     if (rst_n && line_valid && line_ready) begin
-      due = cycle + 1 + $urandom_range(0, max_latency);
+      due = cycle + 1 + fixed_latency + $urandom_range(0, max_latency);
       if (reads.size() != 0 && reads[$].due >= due) due = reads[$].due + 1;
       read.line = line;
       read.due  = due;
@@ -185,6 +187,7 @@ module tb_sum;
     // Measured batches run without stalls and with a fixed line latency
     stalls = batch >= MeasuredBatches;
     max_latency = stalls ? 24 : 0;
+    fixed_latency = stalls ? 0 : MeasuredLatency;
     first_result = -1;
     batch_results = 0;
     while (pending.size() != 0) begin
@@ -198,8 +201,8 @@ module tb_sum;
     req_valid = 1'b0;
     while (expected.size() != 0) @(negedge clk);
     if (!stalls && batch_results > 1) begin
-      $display("sum rate: D %0d, C %0d: %0d results, %0.2f cycles per result", dims[0],
-               1 << chunks[0], batch_results,
+      $display("sum rate: D %0d, C %0d, line latency %0d: %0d results, %0.2f cycles per result",
+               dims[0], 1 << chunks[0], MeasuredLatency + 1, batch_results,
                real'(last_result - first_result) / real'(batch_results - 1));
     end
     $display("sum: batch %0d done, %0d results checked", batch, checked);
