@@ -22,6 +22,7 @@ module cur_update_sum
     input  logic   [LineDataW-1:0] gline_data_i
 );
 
+  localparam int unsigned JobIdxW = (Cfg.jobs > 1) ? $clog2(Cfg.jobs) : 1;
   // Four adder lanes of four-cycle adders give sixteen interleaved chunk chains
   localparam int unsigned Lanes = 4;
   localparam int unsigned Phases = 4;
@@ -92,8 +93,8 @@ module cur_update_sum
   logic   [Log2ChunkW-1:0] request_log2;
   logic                    accept;
 
-  assign request_dim  = job_table_i[req_i.job].desc.dim;
-  assign request_log2 = job_table_i[req_i.job].desc.log2_chunk;
+  assign request_dim  = job_table_i[JobIdxW'(req_i.job)].desc.dim;
+  assign request_log2 = job_table_i[JobIdxW'(req_i.job)].desc.log2_chunk;
   assign req_ready_o  = !dispatch_busy_q && order_ready;
   assign accept       = req_valid_i && req_ready_o;
   assign order_push   = accept;
