@@ -14,7 +14,7 @@ module cur_fp_div (
 
   localparam int unsigned ManW = 24;
   localparam int unsigned LzW = $clog2(ManW + 1);
-  // Quotient bits: one above the binary point, 23 fraction bits, and two below for rounding
+  // Two quotient bits below the fraction for rounding
   localparam int unsigned QuoW = ManW + 2;
   localparam int unsigned RemW = ManW + 1;
   localparam int unsigned ExpW = 11;

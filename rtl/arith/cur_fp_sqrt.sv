@@ -13,10 +13,10 @@ module cur_fp_sqrt (
 
   localparam int unsigned ManW = 24;
   localparam int unsigned LzW = $clog2(ManW + 1);
-  // Root bits after the leading one: 23 fraction bits and a round bit
+  // Root bits after the leading one, with a round bit
   localparam int unsigned Steps = ManW;
   localparam int unsigned RootW = ManW + 1;
-  // Partial remainder scaled by 2^24, below 2^26, and its trial difference with a sign bit
+  // Partial remainder in units of 2^-24, which stays below 2^26
   localparam int unsigned RemW = 27;
   localparam int unsigned TrialW = RemW + 1;
   localparam int unsigned ExpW = 10;
@@ -117,7 +117,7 @@ module cur_fp_sqrt (
     end
   end
 
-  // Round to nearest even; a root is never exactly halfway
+  // Round to nearest even
   logic [RootW-2:0] root;
   logic             round_up;
   logic [     30:0] rounded;

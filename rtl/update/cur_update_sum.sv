@@ -65,7 +65,7 @@ module cur_update_sum
     logic [FpW-1:0]      scale;
   } fetch_t;
 
-  // Line buffer word: the line and the chunk facts that travel with it
+  // Line buffer word with its chunk facts
   typedef struct packed {
     logic                 first;
     logic                 last;
@@ -81,7 +81,7 @@ module cur_update_sum
   logic                    order_pop;
   order_t                  order_head;
 
-  // Dispatcher: the request whose chunks are being handed out
+  // Request being cut into chunks
   logic                    dispatch_busy_q;
   logic   [ GradSlotW-1:0] dispatch_slot_q;
   logic   [       FpW-1:0] dispatch_scale_q;
@@ -138,8 +138,8 @@ module cur_update_sum
   assign chunk_lines = LinesW'((chunk_elems + DimW'(LineElems - 1)) >> ElemW);
   assign window_open = (dispatch_seq_q - merge_seq_q) < (PartialW + 1)'(Partials);
 
-  // Prefer a context with empty buffers, so that chunks spread over the lanes; contexts
-  // next to each other sit on different lanes.
+  // Prefer a context with empty buffers. This spreads chunks over the lanes, because
+  // neighbouring contexts sit on different lanes.
   logic [Contexts-1:0] context_idle;
 
   always_comb begin
@@ -183,7 +183,7 @@ module cur_update_sum
     end
   end
 
-  // Context fetch side: the chunk whose lines are being requested
+  // Fetch side of each context
   logic [Contexts-1:0]                            fetch_busy_q;
   logic [Contexts-1:0][GradSlotW-1:0]             fetch_slot_q;
   logic [Contexts-1:0][      FpW-1:0]             fetch_scale_q;
@@ -194,7 +194,7 @@ module cur_update_sum
   logic [Contexts-1:0]                            fetch_first_q;
   logic [Contexts-1:0]                            fetch_buffer_q;
 
-  // Context issue side: two line buffers consumed in order
+  // Issue side of each context, with two line buffers used in turn
   logic [Contexts-1:0][          1:0]             requested_q;
   logic [Contexts-1:0][          1:0]             ready_q;
   logic [Contexts-1:0][          1:0][CountW-1:0] count_q;
@@ -507,7 +507,7 @@ module cur_update_sum
 `endif
   end
 
-  // Merge stack: each entry has a level, a value and whether its add has returned
+  // Merge stack of levels, values and returned flags
   logic [          StackDepth-1:0][LevelW-1:0] level_q;
   logic [          StackDepth-1:0][   FpW-1:0] value_q;
   logic [          StackDepth-1:0]             done_q;
