@@ -7,8 +7,12 @@ package tb_mem_pkg;
   typedef logic [63:0] addr_t;
   typedef logic [LineBytes*8-1:0] line_t;
 
-  // Sparse memory of 64-byte lines
+  // Sparse memory of 64-byte lines, and the image as loaded
   line_t mem[addr_t];
+  line_t init_mem[addr_t];
+
+  // Bytes strobed on the training write port
+  logic [LineBytes-1:0] wr_touched[addr_t];
 
   // Memory timing, shared by every port
   int unsigned lat_min = 100;
@@ -26,6 +30,15 @@ package tb_mem_pkg;
   // Address ranges answered with SLVERR
   addr_t err_lo[$];
   addr_t err_hi[$];
+
+  // Write port timing and address ranges answered with an error response
+  int unsigned wr_aw_gap = 0;
+  int unsigned wr_w_gap = 0;
+  int unsigned wr_b_min = 100;
+  int unsigned wr_b_max = 600;
+  addr_t werr_lo[$];
+  addr_t werr_hi[$];
+  logic [1:0] werr_resp[$];
 
   // Output stream control
   int unsigned tready_pct = 100;
@@ -61,6 +74,7 @@ package tb_mem_pkg;
         fd, "%h %h", addr, data
     ) == 2) begin
       mem[addr] = data;
+      init_mem[addr] = data;
       count++;
     end
     $fclose(fd);
@@ -97,6 +111,14 @@ package tb_mem_pkg;
     return 1'b0;
   endfunction
 
+  // Response of a write beat: OKAY, or the response of the first error range that holds its line
+  function automatic logic [1:0] write_resp(addr_t line);
+    foreach (werr_lo[i]) begin
+      if (line <= werr_hi[i] && werr_lo[i] <= line + LineBytes - 1) return werr_resp[i];
+    end
+    return 2'b00;
+  endfunction
+
   function automatic int unsigned latency();
     return $urandom_range(lat_max, lat_min);
   endfunction
@@ -108,6 +130,107 @@ package tb_mem_pkg;
 
   function automatic bit gap(int unsigned percent);
     return $urandom_range(99, 0) < percent;
+  endfunction
+
+  function automatic line_t init_line(addr_t key);
+    if (init_mem.exists(key)) return init_mem[key];
+    return '0;
+  endfunction
+
+  // Compare one line with the expected image: bytes under either may also keep their loaded value,
+  // bytes under skip are free, and the write port must not strobe a byte the image does not name
+  function automatic int unsigned check_line(
+      addr_t key, line_t expected, logic [LineBytes-1:0] wrote, logic [LineBytes-1:0] either,
+      logic [LineBytes-1:0] skip);
+    line_t got;
+    line_t old;
+    logic [LineBytes-1:0] touched;
+    int unsigned bad;
+    got = read_line(key);
+    old = init_line(key);
+    touched = wr_touched.exists(key) ? wr_touched[key] : '0;
+    bad = 0;
+    for (int unsigned j = 0; j < LineBytes; j++) begin
+      logic [7:0] g;
+      logic [7:0] e;
+      g = got[8*j+:8];
+      e = expected[8*j+:8];
+      if (skip[j]) continue;
+      if (touched[j] && !wrote[j] && !either[j]) begin
+        bad++;
+        if (bad == 1) fail($sformatf("image: stray write at %h, byte %h", key + j, g));
+      end else if (g !== e && !(either[j] && g === old[8*j+:8])) begin
+        bad++;
+        if (bad == 1)
+          fail($sformatf(
+               "image: byte %h is %h, expected %h%s",
+               key + j,
+               g,
+               e,
+               either[j] ? $sformatf(
+                   " or %h", old[8*j+:8]
+               ) : ""
+               ));
+      end
+    end
+    return bad;
+  endfunction
+
+  // Compare the whole memory with an expected image file: lines of "address value wrote either skip"
+  function automatic void check_image(string path);
+    int fd;
+    addr_t key;
+    line_t value;
+    logic [LineBytes-1:0] wrote;
+    logic [LineBytes-1:0] either;
+    logic [LineBytes-1:0] skip;
+    bit listed[addr_t];
+    int unsigned lines;
+    int unsigned bad;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open expected image %s", path));
+      return;
+    end
+    lines = 0;
+    bad   = 0;
+
+    // Check the lines that the image names
+    while ($fscanf(
+        fd, "%h %h %h %h %h", key, value, wrote, either, skip
+    ) == 5) begin
+      listed[key] = 1'b1;
+      bad += check_line(key, value, wrote, either, skip);
+      lines++;
+    end
+    $fclose(fd);
+
+    // Check that every other line holds its loaded value
+    foreach (mem[a]) begin
+      if (!listed.exists(a)) bad += check_line(a, init_line(a), '0, '0, '0);
+    end
+    $display("TB: image %s: %0d lines named, %0d lines in memory, %0d bytes differ", path, lines,
+             mem.size(), bad);
+  endfunction
+
+  // Every line that differs from the loaded image, for comparing builds
+  function automatic void dump_changes(string path);
+    int fd;
+    int unsigned count;
+    fd = $fopen(path, "w");
+    if (fd == 0) begin
+      fail($sformatf("cannot write %s", path));
+      return;
+    end
+    count = 0;
+    foreach (mem[a]) begin
+      if (mem[a] !== init_line(a)) begin
+        $fdisplay(fd, "%h %h", a, mem[a]);
+        count++;
+      end
+    end
+    $fclose(fd);
+    $display("TB: %0d changed memory lines written to %s", count, path);
   endfunction
 
 endpackage

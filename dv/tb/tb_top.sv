@@ -1,7 +1,11 @@
-// Curassow-SLS inference top testbench
+// Curassow-SLS top testbench
 
 `ifndef CUR_CFG
+`ifdef CUR_TRAIN
+`define CUR_CFG CfgTraining
+`else
 `define CUR_CFG CfgDefault
+`endif
 `endif
 
 module tb_top;
@@ -25,9 +29,54 @@ module tb_top;
   axis_req_t axis_req;
   axis_rsp_t axis_rsp;
   logic [Rings-1:0] irq;
+  string image_dir = ".";
 
   always #5 clk = ~clk;
 
+`ifdef CUR_TRAIN
+  wr_axi_req_t wr_req;
+  wr_axi_rsp_t wr_rsp;
+
+  // Device under test, training variant
+  cur_sls_train #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .apb_req_i    (apb_req),
+      .apb_rsp_o    (apb_rsp),
+      .idx_axi_req_o(idx_req),
+      .idx_axi_rsp_i(idx_rsp),
+      .row_axi_req_o(row_req),
+      .row_axi_rsp_i(row_rsp),
+      .wr_axi_req_o (wr_req),
+      .wr_axi_rsp_i (wr_rsp),
+      .irq_o        (irq)
+  );
+
+  // Write memory on the pooled-row and update port
+  tb_axi_wr wr_mem (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (wr_req),
+      .rsp_o (wr_rsp)
+  );
+
+  // The stream sink sees no beat and so expects none
+  assign axis_req = '0;
+
+  function automatic bit write_in_progress();
+    return wr_mem.mid_burst();
+  endfunction
+
+  function automatic bit first_write_valid();
+    return wr_req.aw_valid;
+  endfunction
+
+  function automatic longint write_bursts();
+    return wr_mem.aw_count;
+  endfunction
+`else
   // Device under test
   cur_sls_infer #(
       .Cfg(Cfg)
@@ -44,6 +93,20 @@ module tb_top;
       .axis_rsp_i   (axis_rsp),
       .irq_o        (irq)
   );
+
+  function automatic bit write_in_progress();
+    fail("no write port in the inference variant");
+    return 1'b1;
+  endfunction
+
+  function automatic bit first_write_valid();
+    return axis_req.tvalid;
+  endfunction
+
+  function automatic longint write_bursts();
+    return 0;
+  endfunction
+`endif
 
   // Index, descriptor and completion memory
   logic unused_idx_b_valid;
@@ -161,7 +224,7 @@ module tb_top;
     end
   end
 
-  // Idle latency: last row beat accepted to the first output beat
+  // Idle latency: last row beat accepted to the first output beat, or the first AW in training
   longint last_row_beat = -1;
   localparam int unsigned BucketCycles = 256;
   longint row_beats = 0;
@@ -179,9 +242,21 @@ module tb_top;
         row_beats++;
       end
     end
-    if (latency_armed && axis_req.tvalid && rst_n) begin
+    if (latency_armed && first_write_valid() && rst_n) begin
       $display("METRIC idle_latency %0d", cycle - last_row_beat);
       latency_armed <= 1'b0;
+    end
+  end
+
+  // Index-port beats per bucket from the first index-port beat
+  longint first_index_beat = -1;
+  int unsigned index_bucket_beats[$];
+  always @(posedge clk) begin
+    if (rst_n && idx_rsp.r_valid && idx_req.r_ready) begin
+      if (first_index_beat < 0) first_index_beat = cycle;
+      while (index_bucket_beats.size() <= (cycle - first_index_beat) / BucketCycles)
+      index_bucket_beats.push_back(0);
+      index_bucket_beats[(cycle-first_index_beat)/BucketCycles]++;
     end
   end
 
@@ -231,6 +306,19 @@ module tb_top;
     if (hi <= lo) return 0;
     for (int unsigned k = lo; k < hi; k++) sum += bucket_beats[k];
     return int'(sum * 100 / (longint'(Ports) * BucketCycles * (hi - lo)));
+  endfunction
+
+  // Index-port beat slots in use over the middle 80% of its read traffic
+  function automatic int unsigned index_slot_percent();
+    longint sum;
+    int unsigned lo;
+    int unsigned hi;
+    sum = 0;
+    lo  = index_bucket_beats.size() / 10;
+    hi  = index_bucket_beats.size() - index_bucket_beats.size() / 10;
+    if (hi <= lo) return 0;
+    for (int unsigned k = lo; k < hi; k++) sum += index_bucket_beats[k];
+    return int'(sum * 100 / (longint'(BucketCycles) * (hi - lo)));
   endfunction
 
   // APB4 master
@@ -312,7 +400,7 @@ module tb_top;
            "record %h: status %h, expected %s", addr, status, require_abort ? "06" : "00 or 06"));
     end
     abort_bags = emitted;
-    sink.end_job(ring, job, emitted);
+    if (!Cfg.training) sink.end_job(ring, job, emitted);
   endfunction
 
   // Test program
@@ -340,6 +428,7 @@ module tb_top;
     mark  = 0;
     steps = 0;
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("imgdir=%s", image_dir));
     if ($value$plusargs("mem=%s", path)) load(path);
     if (!$value$plusargs("prog=%s", path)) fail("no test program given (+prog=)");
     fd = $fopen(path, "r");
@@ -462,6 +551,26 @@ module tb_top;
         "ERRCLR": begin
           err_lo.delete();
           err_hi.delete();
+          werr_lo.delete();
+          werr_hi.delete();
+          werr_resp.delete();
+        end
+        "WMEM": begin
+          void'($sscanf(line, "%s %h %h %h %h", cmd, a, b, c, d));
+          wr_aw_gap = a;
+          wr_w_gap  = b;
+          wr_b_min  = c;
+          wr_b_max  = d;
+        end
+        "WERR": begin
+          void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
+          werr_lo.push_back(a);
+          werr_hi.push_back(b);
+          werr_resp.push_back(c[1:0]);
+        end
+        "IMG": begin
+          void'($sscanf(line, "%s %s", cmd, path));
+          check_image({image_dir, "/", path});
         end
         "EVMARK": begin
           desc_mark = desc_reads;
@@ -472,10 +581,13 @@ module tb_top;
           start = cycle;
           forever begin
             @(negedge clk);
-            if (a == 0 ? desc_reads > desc_mark : cpl_writes > cpl_mark) break;
+            if (a == 2 ? write_in_progress() : a == 0 ? desc_reads > desc_mark : cpl_writes > cpl_mark)
+              break;
             if (cycle - start > longint'(b)) begin
               fail($sformatf(
-                   "waited %0d cycles for a %s", b, a == 0 ? "descriptor read" : "completion write"
+                   "waited %0d cycles for a %s",
+                   b,
+                   a == 2 ? "write burst" : a == 0 ? "descriptor read" : "completion write"
                    ));
               break;
             end
@@ -503,8 +615,10 @@ module tb_top;
     end
     $fclose(fd);
     repeat (10) @(posedge clk);
+    if (Cfg.training) dump_changes({image_dir, "/image.txt"});
     $display("METRIC row_beats %0d", row_beats);
     $display("METRIC beat_slot_pct %0d", beat_slot_percent());
+    $display("METRIC index_slot_pct %0d", index_slot_percent());
     for (int p = 0; p < Ports; p++) begin
       $display("METRIC port%0d_beats %0d", p, port_beats[p]);
       if (port_last[p] >= port_first[p] && port_first[p] >= 0)
@@ -515,7 +629,13 @@ module tb_top;
         );
     end
     if (errors == 0)
-      $display("TB PASS: %0d steps, %0d cycles, %0d output beats", steps, cycle, sink.received);
+      $display(
+          "TB PASS: %0d steps, %0d cycles, %0d output beats, %0d write bursts",
+          steps,
+          cycle,
+          sink.received,
+          write_bursts()
+      );
     else $display("TB FAIL: %0d errors", errors);
     $finish;
   end

@@ -1,0 +1,186 @@
+// AXI4 write memory of the training port
+
+module tb_axi_wr #(
+    parameter type req_t = cur_pkg::wr_axi_req_t,
+    parameter type rsp_t = cur_pkg::wr_axi_rsp_t
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  req_t req_i,
+    output rsp_t rsp_o
+);
+  import tb_mem_pkg::*;
+
+  localparam int unsigned IdW = $bits(req_i.aw.id);
+  localparam int unsigned BusBytes = $bits(req_i.w.strb);
+  localparam int unsigned BusSize = $clog2(BusBytes);
+  localparam int unsigned MaxLen = 63;
+  localparam int unsigned PageBytes = 4096;
+  localparam int unsigned ReleaseCycles = 16;
+  localparam logic [1:0] AxiBurstIncr = 2'b01;
+
+  typedef struct {
+    logic [IdW-1:0] id;
+    addr_t          addr;
+    int unsigned    len;
+    int unsigned    beat;
+    logic [1:0]     resp;
+  } burst_t;
+
+  typedef struct {
+    logic [IdW-1:0] id;
+    logic [1:0]     resp;
+    longint         due;
+  } bresp_t;
+
+  burst_t      bursts         [     $];
+  bresp_t      bresps         [     $];
+  bit          busy           [1<<IdW];
+  longint      cycle = 0;
+  int unsigned since_reset;
+
+  // Counters for the testbench and bound checkers
+  longint      aw_count = 0;
+  longint      beat_count = 0;
+  longint      b_count = 0;
+  longint      err_count = 0;
+
+  // Burst in progress: an AW accepted and its last W beat not yet
+  function automatic bit mid_burst();
+    return bursts.size() != 0;
+  endfunction
+
+  function automatic void check_aw(logic [IdW-1:0] id, addr_t addr, int unsigned len,
+                                   int unsigned size, int unsigned burst);
+    if (size != BusSize) fail($sformatf("write port AW: size %0d, expected %0d", size, BusSize));
+    if (burst != AxiBurstIncr) fail($sformatf("write port AW: burst type %0d is not INCR", burst));
+    if (addr % BusBytes != 0)
+      fail($sformatf("write port AW: address %h not a multiple of %0d", addr, BusBytes));
+    if (len > MaxLen)
+      fail($sformatf("write port AW: length %0d over %0d beats", len + 1, MaxLen + 1));
+    if ((addr % PageBytes) + (len + 1) * BusBytes > PageBytes)
+      fail($sformatf("write port AW: burst at %h of %0d beats crosses 4 KB", addr, len + 1));
+    if (busy[id]) fail($sformatf("write port AW: ID %0d reused while outstanding", id));
+  endfunction
+
+  // Apply one W beat to memory unless its line answers with an error, and return the response
+  function automatic logic [1:0] apply_beat(addr_t line, logic [BusBytes*8-1:0] data,
+                                            logic [BusBytes-1:0] strb);
+    logic [1:0] resp;
+    resp = write_resp(line);
+    if (strb == '0) fail($sformatf("write port W: beat at %h has no strobe", line));
+    if (resp != 2'b00) return resp;
+    for (int unsigned j = 0; j < BusBytes; j++) begin
+      if (strb[j]) write_byte(line + j, data[8*j+:8]);
+    end
+    if (!wr_touched.exists(line)) wr_touched[line] = '0;
+    wr_touched[line] |= strb;
+    return resp;
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bursts.delete();
+      bresps.delete();
+      foreach (busy[i]) busy[i] = 1'b0;
+      rsp_o       <= '0;
+      since_reset <= 0;
+    end else begin
+      cycle = cycle + 1;
+      if (since_reset < ReleaseCycles) since_reset <= since_reset + 1;
+      if (since_reset >= ReleaseCycles && !req_i.b_ready) fail("write port: BREADY low");
+
+      // Retire the response on the bus, which frees its ID
+      if (rsp_o.b_valid && req_i.b_ready) begin
+        busy[rsp_o.b.id] = 1'b0;
+        b_count++;
+      end
+
+      // Accept a burst
+      if (req_i.aw_valid && rsp_o.aw_ready) begin
+        burst_t b;
+        check_aw(req_i.aw.id, req_i.aw.addr, req_i.aw.len, req_i.aw.size, req_i.aw.burst);
+        b.id = req_i.aw.id;
+        b.addr = req_i.aw.addr;
+        b.len = req_i.aw.len;
+        b.beat = 0;
+        b.resp = 2'b00;
+        busy[b.id] = 1'b1;
+        bursts.push_back(b);
+        aw_count++;
+      end
+
+      // Accept a data beat of the oldest burst
+      if (req_i.w_valid && rsp_o.w_ready) begin
+        beat_count++;
+        if (bursts.size() == 0) begin
+          fail("write port W: beat before its AW");
+        end else begin
+          logic [1:0] resp;
+          resp = apply_beat(bursts[0].addr + addr_t'(bursts[0].beat * BusBytes), req_i.w.data,
+                            req_i.w.strb);
+          if (bursts[0].resp == 2'b00) bursts[0].resp = resp;
+          if (req_i.w.last != (bursts[0].beat == bursts[0].len))
+            fail($sformatf(
+                 "write port W: WLAST %b on beat %0d of %0d at %h",
+                 req_i.w.last,
+                 bursts[0].beat + 1,
+                 bursts[0].len + 1,
+                 bursts[0].addr
+                 ));
+          if (req_i.w.last || bursts[0].beat == bursts[0].len) begin
+            bresp_t r;
+            r.id   = bursts[0].id;
+            r.resp = bursts[0].resp;
+            r.due  = cycle + $urandom_range(wr_b_max, wr_b_min);
+            if (r.resp != 2'b00) err_count++;
+            bresps.push_back(r);
+            void'(bursts.pop_front());
+          end else begin
+            bursts[0].beat++;
+          end
+        end
+      end
+      rsp_o.aw_ready <= !gap(wr_aw_gap);
+      rsp_o.w_ready  <= !gap(wr_w_gap);
+
+      // Return a due response, in any order
+      if (!rsp_o.b_valid || req_i.b_ready) begin
+        int unsigned due[$];
+        due.delete();
+        foreach (bresps[i]) if (bresps[i].due <= cycle) due.push_back(i);
+        if (due.size() != 0) begin
+          int unsigned k;
+          k = due[$urandom_range(due.size()-1, 0)];
+          rsp_o.b_valid <= 1'b1;
+          rsp_o.b.id    <= bresps[k].id;
+          rsp_o.b.resp  <= bresps[k].resp;
+          bresps.delete(k);
+        end else begin
+          rsp_o.b_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Request channels hold until accepted
+  a_aw_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   req_i.aw_valid && !rsp_o.aw_ready |=> req_i.aw_valid && $stable(
+      req_i.aw
+  ))
+  else fail("write port: AW changed before AWREADY");
+
+  a_w_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   req_i.w_valid && !rsp_o.w_ready |=> req_i.w_valid && $stable(
+      req_i.w
+  ))
+  else fail("write port: W changed before WREADY");
+
+  // No request while in reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !req_i.aw_valid && !req_i.w_valid && !req_i.b_ready)
+  else fail("write port: request valid in reset");
+
+endmodule
