@@ -23,6 +23,7 @@ BUILD_DIR = os.environ.get("CUR_BUILD_DIR", os.path.join(ROOT, "build", "dv"))
 CASES_DIR = os.path.join(ROOT, "dv", "tests", "cases")
 KNOWN_ISSUES = os.path.join(ROOT, "dv", "tests", "known_issues.txt")
 RTL_LIST = os.environ.get("CUR_RTL_LIST", os.path.join("rtl", "cur_sls_infer.f"))
+TRAIN_RTL_LIST = os.environ.get("CUR_TRAIN_RTL_LIST", os.path.join("rtl", "cur_sls_train.f"))
 TB_LIST = os.path.join("dv", "tb", "tb.f")
 TOP = "tb_top"
 SIM_TIMEOUT = 1800
@@ -83,7 +84,7 @@ def run_sim(test, build, seed, log):
     scn.finish(workdir)
     rel = os.path.relpath(workdir, ROOT)
     plusargs = [f"+mem={rel}/mem.hex", f"+prog={rel}/program.txt", f"+expect={rel}/expect.txt",
-                f"+out={rel}/out.txt", f"+max_cycles={scn.max_cycles}"]
+                f"+out={rel}/out.txt", f"+max_cycles={scn.max_cycles}", f"+imgdir={rel}"]
     extra = ""
     if test.get("random_init"):
         extra = os.environ.get("CUR_SIM_RANDOM_INIT", "").format(seed=seed)
@@ -91,9 +92,12 @@ def run_sim(test, build, seed, log):
             return False, "CUR_SIM_RANDOM_INIT is not set", {}, workdir
     # One file list for the design and the testbench
     files = f"{rel}/files.f"
+    training = scenario.BUILDS[build].get("training", False)
     with open(os.path.join(workdir, "files.f"), "w") as f:
-        f.write(f"-f {RTL_LIST}\n-f {TB_LIST}\n")
+        f.write(f"-f {TRAIN_RTL_LIST if training else RTL_LIST}\n-f {TB_LIST}\n")
     defines = f"+define+CUR_CFG={scenario.BUILDS[build]['define']}"
+    if training:
+        defines += " +define+CUR_TRAIN"
     try:
         cmd = simulator_command(files, defines, plusargs, seed, rel, extra)
     except RuntimeError as exc:
@@ -124,11 +128,14 @@ def run_sim(test, build, seed, log):
         if name not in metrics:
             return False, f"metric {name} not reported", metrics, workdir
         value = metrics[name]
+        unit = spec.get("unit", "cycles")
+        if spec["op"] == "report":
+            message += f"; {spec['label']}: {value} {unit}"
+            continue
         if spec["op"] == "==":
             if value != spec["limit"]:
                 return False, message + f"; {spec['label']}: {value}, expected {spec['limit']}", metrics, workdir
             continue
-        unit = spec.get("unit", "cycles")
         message += f"; {spec['label']}: {value} {unit}, requirement {spec['op']} {spec['limit']}"
         if not (value >= spec["limit"] if spec["op"] == ">=" else value <= spec["limit"]):
             return False, message + " (missed)", metrics, workdir
@@ -145,15 +152,18 @@ def run_test(test, builds, log):
 
     # Identical output on every build
     if ok and test.get("compare_builds") and len(results) > 1:
+        # The training variant compares the lines it changed in memory, the inference variant its stream
         outs = []
+        image = os.path.exists(os.path.join(results[0][3], "image.txt"))
         for _, _, _, workdir in results:
-            with open(os.path.join(workdir, "out.txt")) as f:
+            with open(os.path.join(workdir, "image.txt" if image else "out.txt")) as f:
                 outs.append(f.read())
+        what = "memory lines" if image else "beats"
         if any(o != outs[0] for o in outs[1:]):
             ok = False
-            msg += "; output differs between builds"
+            msg += f"; {what} differ between builds"
         else:
-            msg += f"; {outs[0].count(chr(10))} beats identical across builds"
+            msg += f"; {outs[0].count(chr(10))} {what} identical across builds"
     return ok, msg
 
 

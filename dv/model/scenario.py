@@ -23,7 +23,26 @@ BUILDS = {
     "reduced": dict(define="CfgReduced", ports=1, reducers=2, lanes=8, reads=256, jobs=4),
     "smallest": dict(define="CfgSmallest", ports=1, reducers=2, lanes=8, reads=32, jobs=2),
     "largest": dict(define="CfgLargest", ports=4, reducers=16, lanes=32, reads=256, jobs=8),
+    "two_ports": dict(define="CfgTwoPorts", ports=2, reducers=8, lanes=16, reads=256, jobs=4),
+    "two_reducers": dict(define="CfgTwoReducers", ports=4, reducers=2, lanes=16, reads=256, jobs=4),
+    "three_reducers": dict(define="CfgThreeReducers", ports=4, reducers=3, lanes=16, reads=256,
+                           jobs=4),
+    "twelve_reducers": dict(define="CfgTwelveReducers", ports=4, reducers=12, lanes=16, reads=256,
+                            jobs=4),
+    "sixteen_reducers": dict(define="CfgSixteenReducers", ports=4, reducers=16, lanes=8, reads=256,
+                             jobs=4),
+    "reads64": dict(define="CfgReads64", ports=4, reducers=8, lanes=16, reads=64, jobs=4),
+    "reads128": dict(define="CfgReads128", ports=4, reducers=8, lanes=16, reads=128, jobs=4),
+    "train": dict(define="CfgTraining", ports=4, reducers=8, lanes=16, reads=256, jobs=4,
+                  training=True),
+    "train_reduced": dict(define="CfgTrainingReduced", ports=1, reducers=2, lanes=8, reads=256,
+                          jobs=4, training=True),
+    "train_smallest": dict(define="CfgTrainingSmallest", ports=1, reducers=2, lanes=8, reads=32,
+                           jobs=2, training=True),
+    "train_largest": dict(define="CfgTrainingLargest", ports=4, reducers=16, lanes=32, reads=256,
+                          jobs=8, training=True),
 }
+TRAIN_BUILDS = [name for name, cfg in BUILDS.items() if cfg.get("training")]
 
 POLL_LIMIT = 400000
 
@@ -65,6 +84,13 @@ class Scenario:
         self.row_beats_exact = True
         self.abortable = {}
 
+        # Training variant: expected writes, write error ranges and image checks
+        self.training = bool(self.cfg.get("training"))
+        self.image = m.Image()
+        self.write_error_ranges = []
+        self.job_writes = {}
+        self.images = []
+
     # Program primitives
     def cmd(self, *words):
         self.prog.append(" ".join(str(w) if isinstance(w, str) else f"{w:x}" for w in words))
@@ -97,7 +123,44 @@ class Scenario:
         self.error_ranges.append((lo, hi))
         self.cmd("ERR", lo, hi)
 
+    def write_timing(self, aw_gap=20, w_gap=20, b_min=100, b_max=600):
+        self.cmd("WMEM", aw_gap, w_gap, b_min, b_max)
+
+    def write_error(self, lo, hi, resp=2):
+        """Write bursts that hold a line of [lo, hi] answer SLVERR (2) or DECERR (3)."""
+        self.write_error_ranges.append((lo, hi))
+        self.cmd("WERR", lo, hi, resp)
+
+    # Expected memory image of the training variant
+    def memory_now(self):
+        """The memory as the next job will find it: the loaded image with expected writes applied."""
+        if not self.training:
+            return self.mem
+        return m.Image.overlay(self.mem, self.image.lines)
+
+    def expect_write(self, addr, data):
+        self.image.write(addr, data)
+
+    def expect_either(self, addr, data):
+        self.image.either(addr, data)
+
+    def expect_free(self, addr, length):
+        self.image.free(addr, length)
+
+    def check_image(self):
+        """Compare the whole memory with the expected image once every job so far has completed."""
+        name = f"img_{len(self.images)}.txt"
+        self.images.append((name, self.image.snapshot()))
+        self.cmd("IMG", name)
+
     def reset(self, cycles=8):
+        # Writes of jobs in flight may or may not have landed
+        for r in self.rings.values():
+            for k, (job, result, slot) in enumerate(r.pending):
+                for addr, data in self.job_writes.get(id(job), []):
+                    self.image.downgrade(addr, len(data))
+                self.image.either(r.cpl_base + m.CPL_BYTES * ((r.cpl_tail + k) % r.cpl_size),
+                                  record_of(result, slot))
         self.cmd("RST", cycles)
         self.row_beats_exact = False
         self.rings = {}
@@ -106,7 +169,19 @@ class Scenario:
 
     # Ring set-up and jobs
     def job(self, **kw):
-        return m.Job(self.rng, self.alloc, **kw)
+        job = m.Job(self.rng, self.alloc, **kw)
+        if self.training:
+            self.place_output(job)
+        return job
+
+    def place_output(self, job):
+        """Pooled rows packed one after another, unless the test gave a base and stride."""
+        size = job.dim * m.out_elem_bytes(job.out_fmt)
+        if job.out_stride is None:
+            job.out_stride = size
+        if job.out_base is None:
+            span = job.out_stride * max(len(job.bags) - 1, 0) + size
+            job.out_base = self.alloc.alloc(span + 64, 64)
 
     def setup_ring(self, ring, desc_size=16, cpl_size=8, irq=False):
         desc_base = self.alloc.alloc(m.DESC_BYTES * desc_size, 128)
@@ -131,21 +206,46 @@ class Scenario:
             slot = r.tail
             self.mem.write(r.desc_base + m.DESC_BYTES * slot, job.descriptor())
             job.place(self.mem)
-            result = m.evaluate(job, self.mem, self.error_ranges)
-            result = bus_error_result(job, result, self.error_ranges)
-            if result.status == m.ST_OK:
-                self.row_beats += m.row_beats(job)
-            elif result.status != m.ST_DESC:
+            if hasattr(job, "expect"):
+                # Backward jobs give their own result and expected writes
+                result = job.expect(self)
                 self.row_beats_exact = False
+            else:
+                result = m.evaluate(job, self.memory_now(), self.error_ranges)
+                result = bus_error_result(job, result, self.error_ranges)
+                if result.status == m.ST_OK:
+                    self.row_beats += m.row_beats(job)
+                elif result.status != m.ST_DESC:
+                    self.row_beats_exact = False
+                if self.training:
+                    result = self.expect_pooled_rows(job, result)
             seg.append(("J", ring))
-            for beat in m.stream_beats(job, result, ring):
-                seg.append(("B", ring) + beat)
+            if not self.training:
+                for beat in m.stream_beats(job, result, ring):
+                    seg.append(("B", ring) + beat)
             r.pending.append((job, result, slot))
             r.tail = (r.tail + 1) % r.desc_size
             out.append(result)
         if doorbell:
             self.doorbell(ring)
         return out
+
+    def expect_pooled_rows(self, job, result):
+        """Expected pooled-row writes of a forward job, cut at the first failed write.
+
+        Bags before the failed bag are written exactly. The failed bag and the bags after it may
+        each be written or not, and the lines of an error range are never written."""
+        writes = m.output_writes(job, result)
+        failed = m.write_error_bag(job, result, self.write_error_ranges)
+        self.job_writes[id(job)] = writes
+        for bag, (addr, data) in enumerate(writes):
+            if failed is None or bag < failed:
+                self.image.write(addr, data)
+            else:
+                self.image.either(addr, data)
+        if failed is None:
+            return result
+        return m.Result(m.ST_WRITE_ERROR, result.bags[:failed], failed, 0)
 
     def doorbell(self, ring):
         self.write(ring_reg(ring, DESC_TAIL), self.rings[ring].tail)
@@ -157,12 +257,15 @@ class Scenario:
         self.poll(ring_reg(ring, CPL_TAIL), target)
         for _ in range(count):
             job, result, slot = r.pending.pop(0)
-            rec = m.completion_record(result, slot)
+            rec = record_of(result, slot)
             self.cmd("M", r.cpl_base + m.CPL_BYTES * r.cpl_tail, int.from_bytes(rec, "little"))
+            self.image.write(r.cpl_base + m.CPL_BYTES * r.cpl_tail, rec)
             r.cpl_tail = (r.cpl_tail + 1) % r.cpl_size
             r.done += 1
         if free:
             self.free_records(ring)
+        if self.training and not any(x.pending for x in self.rings.values()):
+            self.check_image()
 
     def free_records(self, ring):
         r = self.rings[ring]
@@ -192,6 +295,9 @@ class Scenario:
             job, result, slot = r.pending.pop(0)
             self.cmd("CPLABORT", r.cpl_base + m.CPL_BYTES * r.cpl_tail, ring, self.abortable[id(job)],
                      len(job.bags), slot, int(require))
+            self.image.free(r.cpl_base + m.CPL_BYTES * r.cpl_tail, m.CPL_BYTES)
+            for addr, data in self.job_writes.get(id(job), []):
+                self.image.downgrade(addr, len(data))
             r.cpl_tail = (r.cpl_tail + 1) % r.cpl_size
             r.done += 1
 
@@ -201,6 +307,7 @@ class Scenario:
 
     def slverr_clear(self):
         self.error_ranges.clear()
+        self.write_error_ranges.clear()
         self.cmd("ERRCLR")
 
     def check_stream_done(self):
@@ -212,7 +319,7 @@ class Scenario:
         self.read(REG_VERSION, 0x00010000)
         build0 = (cfg["jobs"] << 24) | (cfg["lanes"] << 16) | (cfg["reducers"] << 8) | cfg["ports"]
         self.read(REG_BUILD0, build0)
-        self.read(REG_BUILD1, cfg["reads"], 0x1FFFF)
+        self.read(REG_BUILD1, cfg["reads"] | (int(self.training) << 16), 0x1FFFF)
 
     # Output files
     def finish(self, workdir):
@@ -233,11 +340,19 @@ class Scenario:
                     else:
                         _, ring, data, keep, last, user = item
                         f.write(f"B {ring:x} {data:0128x} {keep:016x} {last:x} {user:09x}\n")
+        for name, lines in self.images:
+            m.Image.dump(self.mem, lines, os.path.join(workdir, name))
         with open(os.path.join(workdir, "meta.json"), "w") as f:
             json.dump(dict(metrics=self.metrics, max_cycles=self.max_cycles, notes=self.notes), f)
 
 
 # Helpers shared by the test cases
+
+def record_of(result, slot):
+    if hasattr(result, "record"):
+        return result.record(slot)
+    return m.completion_record(result, slot)
+
 
 def random_bags(rng, count, lo, hi, rows, pad=None, pad_frac=0.0):
     bags = []
@@ -254,6 +369,8 @@ def busy_memory(s, tready=60):
     """Out-of-order memory with 100 to 600 cycles and ready gaps on every channel."""
     s.memory_timing(100, 600, ar_gap=20, r_gap=10, w_gap=20)
     s.tready(tready)
+    if s.training:
+        s.write_timing(aw_gap=100 - tready, w_gap=100 - tready)
 
 
 def run_jobs(s, jobs, ring=0, ids=True):

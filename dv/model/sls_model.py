@@ -22,11 +22,13 @@ ST_BAG_TOO_LONG = 0x03
 ST_OUT_OF_RANGE = 0x04
 ST_READ_ERROR = 0x05
 ST_ABORTED = 0x06
+ST_WRITE_ERROR = 0x07
 
 MAX_BAG = 1 << 24
 DESC_BYTES = 128
 CPL_BYTES = 16
 LINE = 64
+ADDR_MASK = (1 << 64) - 1
 
 
 # Float32 helpers on uint32 bit patterns
@@ -105,6 +107,66 @@ class Memory:
             for line in sorted(self.lines):
                 value = int.from_bytes(self.lines[line], "little")
                 f.write(f"{line:016x} {value:0128x}\n")
+
+
+class Image:
+    """Expected writes of the block over a loaded memory, per byte: written exactly, written or
+    left as loaded (either), or not specified (free)."""
+
+    def __init__(self):
+        self.lines = {}   # line address: [value bytearray, written mask, either mask, free mask]
+
+    def _mark(self, addr, data, length, kind):
+        for n in range(length):
+            a = (addr + n) & ADDR_MASK
+            line = a & ~(LINE - 1)
+            entry = self.lines.setdefault(line, [bytearray(LINE), 0, 0, 0])
+            bit = 1 << (a - line)
+            if data is not None:
+                entry[0][a - line] = data[n]
+            entry[kind] |= bit
+
+    def write(self, addr, data):
+        self._mark(addr, bytes(data), len(data), 1)
+
+    def either(self, addr, data):
+        self._mark(addr, bytes(data), len(data), 2)
+
+    def free(self, addr, length):
+        self._mark(addr, None, length, 3)
+
+    def downgrade(self, addr, length):
+        """Bytes written exactly so far become written or left as loaded."""
+        self._mark(addr, None, length, 2)
+
+    def snapshot(self):
+        return {k: [bytearray(v[0]), v[1], v[2], v[3]] for k, v in self.lines.items()}
+
+    @staticmethod
+    def overlay(base, lines):
+        """Memory as expected: the loaded image with every written or either byte applied."""
+        out = Memory()
+        out.lines = {k: bytearray(v) for k, v in base.lines.items()}
+        for line, (value, wrote, either, _) in lines.items():
+            buf = out.lines.setdefault(line, bytearray(LINE))
+            mask = wrote | either
+            for j in range(LINE):
+                if mask >> j & 1:
+                    buf[j] = value[j]
+        return out
+
+    @staticmethod
+    def dump(base, lines, path):
+        """Lines of "address value written either free" for the testbench's image check."""
+        with open(path, "w") as f:
+            for line in sorted(lines):
+                value, wrote, either, free = lines[line]
+                buf = bytearray(base.lines.get(line, bytes(LINE)))
+                for j in range(LINE):
+                    if (wrote | either) >> j & 1:
+                        buf[j] = value[j]
+                f.write(f"{line:016x} {int.from_bytes(buf, 'little'):0128x} {wrote:016x} "
+                        f"{either:016x} {free:016x}\n")
 
 
 class Allocator:
@@ -274,7 +336,7 @@ class Job:
                  table_skew=0, pool=POOL_SUM, out_fmt=OUT_FP32, log2_chunk=4,
                  index64=False, offset64=False, weights=None, pad_index=None,
                  bounds_abort=False, irq=False, first_offset=0, offsets=None,
-                 values="mixed", desc_override=None, table=None):
+                 values="mixed", desc_override=None, table=None, out_base=None, out_stride=None):
         self.rng = rng
         self.dim = dim
         self.row_fmt = row_fmt
@@ -291,6 +353,8 @@ class Job:
         self.values = values
         self.desc_override = desc_override or {}
         self.weights_en = weights is not None or pool == POOL_WEIGHTED
+        self.out_base = out_base
+        self.out_stride = out_stride
 
         # Table: shared with another job, or placed here
         rbytes = row_bytes(row_fmt, dim)
@@ -345,6 +409,7 @@ class Job:
             "control": self.control_word(), "bag_count": len(self.bags),
             "pad_index": self.pad_index, "offsets_addr": self.offsets_addr,
             "indices_addr": self.indices_addr, "weights_addr": self.weights_addr,
+            "out_base": self.out_base or 0, "out_stride": self.out_stride or 0,
         }
         fields.update(self.desc_override)
         desc = bytearray(DESC_BYTES)
@@ -353,6 +418,7 @@ class Job:
         struct.pack_into("<I", desc, 0x14, fields["bag_count"])
         struct.pack_into("<QQQQ", desc, 0x18, fields["pad_index"], fields["offsets_addr"],
                          fields["indices_addr"], fields["weights_addr"])
+        struct.pack_into("<QI", desc, 0x38, fields["out_base"], fields["out_stride"])
         return bytes(desc)
 
     def row_values(self):
@@ -498,6 +564,25 @@ def stream_beats(job, result, ring):
             user = (ring << 33) | (int(zeroed) << 32) | bag
             beats.append((data, keep, int(k == nbeats - 1), user))
     return beats
+
+
+def pooled_row_addr(job, bag):
+    return (job.out_base + bag * job.out_stride) & ADDR_MASK
+
+
+def output_writes(job, result):
+    """Training variant: each emitted bag's pooled row at output base + bag x output stride."""
+    return [(pooled_row_addr(job, bag), encode_output(job.out_fmt, values))
+            for bag, (values, _) in enumerate(result.bags)]
+
+
+def write_error_bag(job, result, ranges):
+    """Lowest emitted bag whose pooled row holds a line of an error range, or None."""
+    size = job.dim * out_elem_bytes(job.out_fmt)
+    for bag in range(len(result.bags)):
+        if _hits(pooled_row_addr(job, bag), size, ranges):
+            return bag
+    return None
 
 
 def completion_record(result, desc_index):
