@@ -26,6 +26,7 @@ module cur_idx_burst #(
   /* verilator lint_off UNUSEDSIGNAL */
 
   localparam logic [IdxIdW-1:0] Id = Weights ? IdxIdWeights : IdxIdIndices;
+  localparam int unsigned JobIdxW = (Cfg.jobs > 1) ? $clog2(Cfg.jobs) : 1;
   localparam logic [2:0] Size16 = 3'd4;
 
   // Locate the block
@@ -63,7 +64,7 @@ module cur_idx_burst #(
   logic  [     31:0] s1_base_low;
   logic  [AddrW-1:0] s1_offset;
 
-  assign s1_desc = job_table_i[s1_q.job].desc;
+  assign s1_desc = job_table_i[JobIdxW'(s1_q.job)].desc;
   assign s1_wide = Weights ? 1'b0 : s1_desc.index64;
   assign s1_base_low = Weights ? s1_desc.weights_addr[31:0] : s1_desc.indices_addr[31:0];
   assign s1_offset = s1_wide ? {13'b0, s1_pos_q, 3'b000} : {14'b0, s1_pos_q, 2'b00};
@@ -95,7 +96,7 @@ module cur_idx_burst #(
   desc_t             s2_desc;
   logic  [     31:0] s2_base_high;
 
-  assign s2_desc = job_table_i[s2_q.job].desc;
+  assign s2_desc = job_table_i[JobIdxW'(s2_q.job)].desc;
   assign s2_base_high = Weights ? s2_desc.weights_addr[63:32] : s2_desc.indices_addr[63:32];
   assign s2_ready = !s3_valid_q || s3_ready;
 

@@ -35,6 +35,7 @@ module cur_idx_chunks #(
   import cur_pkg::*;
   import cur_idx_pkg::*;
 
+  localparam int unsigned JobIdxW = (Cfg.jobs > 1) ? $clog2(Cfg.jobs) : 1;
   localparam int unsigned P = Cfg.ports;
   localparam int unsigned S = Cfg.slots;
   localparam int unsigned G = Cfg.reducers * Cfg.slots;
@@ -201,7 +202,7 @@ module cur_idx_chunks #(
       if (stage_valid_q && cmd_free) begin
         cmd_pending_q <= {weights_q[stage_group_q], 1'b1};
       end else if (fetch_accept) begin
-        cmd_pending_q <= {job_table_i[fetch_i.job].desc.weights_en, 1'b1};
+        cmd_pending_q <= {job_table_i[JobIdxW'(fetch_i.job)].desc.weights_en, 1'b1};
       end else begin
         cmd_pending_q <= cmd_pending_q & ~cmd_ready_i;
       end
@@ -299,7 +300,7 @@ module cur_idx_chunks #(
       wait_start_q[wait_free]   <= fetch_i.start;
       wait_count_q[wait_free]   <= fetch_i.count;
       wait_block_q[wait_free]   <= free_block;
-      wait_weights_q[wait_free] <= job_table_i[fetch_i.job].desc.weights_en;
+      wait_weights_q[wait_free] <= job_table_i[JobIdxW'(fetch_i.job)].desc.weights_en;
     end
     for (int u = 0; u < U; u++) begin
       logic [1:0] hit;

@@ -58,6 +58,7 @@ module cur_merge_proc #(
   localparam int unsigned SpW = $clog2(Depth + 1);
   localparam int unsigned LevelW = 5;
   localparam int unsigned OutDepth = 4;
+  localparam int unsigned JobIdxW = (Cfg.jobs > 1) ? $clog2(Cfg.jobs) : 1;
 
   // A combine reads left line s at step s, right line s at s+1, and writes the sum at s+7
   localparam int unsigned WriteStep = 7;
@@ -171,9 +172,20 @@ module cur_merge_proc #(
 
   assign top_valid = (sp_q != '0);
   assign top = sp_q - 1'b1;
-  assign top_pops = top_valid && (last_chunk_q || (stack_level_q[top] == carry_level_q));
+
+  // Read the top entry behind a range guard, so no index passes the end of the stack
+  logic [LevelW-1:0] top_level;
+  logic              top_empty;
+  logic [  BlkW-1:0] top_head;
+  logic [  BlkW-1:0] top_tail;
+
+  assign top_level = (top < SpW'(Depth)) ? stack_level_q[top] : '0;
+  assign top_empty = (top < SpW'(Depth)) ? stack_empty_q[top] : 1'b1;
+  assign top_head = (top < SpW'(Depth)) ? stack_head_q[top] : '0;
+  assign top_tail = (top < SpW'(Depth)) ? stack_tail_q[top] : '0;
+  assign top_pops = top_valid && (last_chunk_q || (top_level == carry_level_q));
   assign chunk_bad = entry_skip_i || (entry_status_i != StatusOk);
-  assign entry_lines = NumW'((32'(job_table_i[entry_job_i].desc.dim) + L - 1) >> LaneShift);
+  assign entry_lines = NumW'((32'(job_table_i[JobIdxW'(entry_job_i)].desc.dim) + L - 1) >> LaneShift);
 
   // Sum lines in flight, index i writing i cycles from now
   logic   write_valid_q[WriteStep];
@@ -230,7 +242,7 @@ module cur_merge_proc #(
 
   assign run_last = run_go && (step_q == StepW'(lines_q) - 1'b1);
   assign run_push = (state_q == StRun) && (step_q != '0) && (step_q == StepW'(lines_q) - 1'b1) &&
-      !last_chunk_q && !(top_valid && (stack_level_q[top] == result_level_q));
+      !last_chunk_q && !(top_valid && (top_level == result_level_q));
   assign merge_push = ((state_q == StMerge) && !top_pops && !last_chunk_q) || run_push;
   assign read_done = (state_q == StRead) && (step_q == StepW'(lines_q));
   assign entry_ready_o = (state_q == StIdle) || (merge_push && !run_push) || read_done ||
@@ -249,14 +261,14 @@ module cur_merge_proc #(
   logic              direct_run;
 
   assign next_valid = merge_push || top_valid;
-  assign next_level = merge_push ? push_level : stack_level_q[top];
-  assign next_empty = merge_push ? (carry_empty_q && !run_push) : stack_empty_q[top];
-  assign next_head = merge_push ? carry_head_q : stack_head_q[top];
-  assign next_tail = merge_push ? carry_tail_q : stack_tail_q[top];
+  assign next_level = merge_push ? push_level : top_level;
+  assign next_empty = merge_push ? (carry_empty_q && !run_push) : top_empty;
+  assign next_head = merge_push ? carry_head_q : top_head;
+  assign next_tail = merge_push ? carry_tail_q : top_tail;
   assign entry_last = (entry_chunk_i == entry_chunks_i - 1'b1);
   assign direct_run = fast_chunk && !entry_empty_i && next_valid && !next_empty &&
       (entry_last || (next_level == '0)) && !read_done &&
-      (job_table_i[entry_job_i].desc.dim <= DimW'(MergeBlockLines * L));
+      (job_table_i[JobIdxW'(entry_job_i)].desc.dim <= DimW'(MergeBlockLines * L));
 
   // Right operand read one cycle behind the left
   logic            read_b_q;
@@ -423,10 +435,10 @@ module cur_merge_proc #(
       end
       StDiscard: begin
         if (top_valid && !write_busy) begin
-          splice_o      = !stack_empty_q[top];
-          splice_head_o = stack_head_q[top];
-          splice_tail_o = stack_tail_q[top];
-          credit_o      = stack_empty_q[top] ? '0 : 16'(blocks_q);
+          splice_o      = !top_empty;
+          splice_head_o = top_head;
+          splice_tail_o = top_tail;
+          credit_o      = top_empty ? '0 : 16'(blocks_q);
         end
       end
       StRead: begin
@@ -463,8 +475,8 @@ module cur_merge_proc #(
       chunk_error_pos_q <= entry_error_pos_i;
       lines_q           <= entry_lines;
       blocks_q          <= (BlkW + 1)'((32'(entry_lines) + 3) >> 2);
-      max_q             <= (job_table_i[entry_job_i].desc.pool == PoolMax);
-      log2_chunk_q      <= job_table_i[entry_job_i].desc.log2_chunk;
+      max_q             <= (job_table_i[JobIdxW'(entry_job_i)].desc.pool == PoolMax);
+      log2_chunk_q      <= job_table_i[JobIdxW'(entry_job_i)].desc.log2_chunk;
     end
   end
 
@@ -525,20 +537,20 @@ module cur_merge_proc #(
           step_q <= '0;
           if (top_pops) begin
             sp_q           <= top;
-            result_level_q <= stack_level_q[top] + 1'b1;
-            if (stack_empty_q[top]) begin
-              carry_level_q <= stack_level_q[top] + 1'b1;
+            result_level_q <= top_level + 1'b1;
+            if (top_empty) begin
+              carry_level_q <= top_level + 1'b1;
             end else if (carry_empty_q) begin
-              carry_level_q <= stack_level_q[top] + 1'b1;
+              carry_level_q <= top_level + 1'b1;
               carry_empty_q <= 1'b0;
-              carry_head_q  <= stack_head_q[top];
-              carry_tail_q  <= stack_tail_q[top];
+              carry_head_q  <= top_head;
+              carry_tail_q  <= top_tail;
             end else begin
-              left_block_q[0]  <= stack_head_q[top];
+              left_block_q[0]  <= top_head;
               right_block_q[0] <= carry_head_q;
               right_tail_q     <= carry_tail_q;
-              carry_head_q     <= stack_head_q[top];
-              carry_tail_q     <= stack_tail_q[top];
+              carry_head_q     <= top_head;
+              carry_tail_q     <= top_tail;
               releasing_q      <= 1'b0;
               walk_right_q     <= 1'b0;
               walk_pending_q   <= 1'b0;

@@ -18,6 +18,7 @@ module cur_post #(
 
   import cur_pkg::*;
 
+  localparam int unsigned JobIdxW = (Cfg.jobs > 1) ? $clog2(Cfg.jobs) : 1;
   localparam int unsigned L = Cfg.lanes;
   localparam int unsigned LineBits = L * FpW;
   localparam int unsigned BeatBytes = RowDataW / 8;
@@ -40,6 +41,7 @@ module cur_post #(
     logic [ 4:0] shift;
     logic [14:0] kept;
     logic [23:0] rest;
+    logic [23:0] half;
     logic        round_up;
     logic [14:0] magnitude;
     sign = x[31];
@@ -58,7 +60,8 @@ module cur_post #(
     shift = 5'(8'd126 - exponent);
     kept = 15'(significand >> shift);
     rest = significand & ((24'd1 << shift) - 1'b1);
-    round_up = rest[shift-1] && ((rest & ((24'd1 << (shift - 1'b1)) - 1'b1)) != '0 || kept[0]);
+    half = 24'd1 << (shift - 1'b1);
+    round_up = ((rest & half) != '0) && ((rest & (half - 1'b1)) != '0 || kept[0]);
     magnitude = kept + 15'(round_up);
     return {sign, magnitude};
   endfunction
@@ -111,11 +114,11 @@ module cur_post #(
   logic   [   SigW-1:0] normalized;
 
   assign advance = !mean_valid_q[MeanLat-1] || take;
-  assign mean_job = (job_table_i[pooled_i.job].desc.pool == PoolMean) && !pooled_i.job_end;
+  assign mean_job = (job_table_i[JobIdxW'(pooled_i.job)].desc.pool == PoolMean) && !pooled_i.job_end;
   assign bypass = (mean_valid_q == '0) && !mean_job;
   assign pooled_ready_o = bypass ? take : advance;
   assign count = pooled_i.count;
-  assign use_mean = (job_table_i[pooled_i.job].desc.pool == PoolMean) && (count != '0);
+  assign use_mean = (job_table_i[JobIdxW'(pooled_i.job)].desc.pool == PoolMean) && (count != '0);
   assign input_meta = '{
           job_end: pooled_i.job_end,
           job: pooled_i.job,
@@ -299,7 +302,7 @@ module cur_post #(
   assign stage_valid = mean_valid || (pooled_valid_i && bypass);
   assign stage_meta = mean_valid ? mean_meta : input_meta;
   assign stage_data = mean_valid ? scaled : pooled_data_i;
-  assign format = out_fmt_e'(job_table_i[stage_meta.job].desc.out_fmt);
+  assign format = out_fmt_e'(job_table_i[JobIdxW'(stage_meta.job)].desc.out_fmt);
   assign take = !convert_valid_q || convert_ready;
 
   always_comb begin
@@ -326,7 +329,7 @@ module cur_post #(
       convert_q      <= stage_meta;
       convert_data_q <= converted;
       convert_half_q <= (format != OutFp32);
-      convert_dim_q  <= job_table_i[stage_meta.job].desc.dim;
+      convert_dim_q  <= job_table_i[JobIdxW'(stage_meta.job)].desc.dim;
     end
   end
 

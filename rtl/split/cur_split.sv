@@ -40,6 +40,7 @@ module cur_split #(
   /* verilator lint_off UNUSEDSIGNAL */
   /* verilator lint_off PINCONNECTEMPTY */
 
+  localparam int unsigned JobIdxW = (Cfg.jobs > 1) ? $clog2(Cfg.jobs) : 1;
   localparam int unsigned J = MaxJobs;
   localparam int unsigned P = Cfg.ports;
   localparam int unsigned Windows = Cfg.window;
@@ -76,8 +77,8 @@ module cur_split #(
   desc_t              head_desc;
   logic  [    LenW:0] head_chunks;
 
-  assign cur_desc = job_table_i[cur_q.job].desc;
-  assign head_desc = job_table_i[bag_i.job].desc;
+  assign cur_desc = job_table_i[JobIdxW'(cur_q.job)].desc;
+  assign head_desc = job_table_i[JobIdxW'(bag_i.job)].desc;
   assign bag_ready_o = !cur_valid_q || cur_done;
   assign head_chunks = ({1'b0, bag_i.len} + (LenW + 1)'((1 << head_desc.log2_chunk) - 1))
       >> head_desc.log2_chunk;

@@ -32,6 +32,7 @@ module cur_split_grant #(
   /* verilator lint_off UNUSEDSIGNAL */
   /* verilator lint_off PINCONNECTEMPTY */
 
+  localparam int unsigned JobIdxW = (Cfg.jobs > 1) ? $clog2(Cfg.jobs) : 1;
   localparam int unsigned R = Cfg.reducers;
   localparam int unsigned P = Cfg.ports;
   localparam int unsigned S = Cfg.slots;
@@ -76,7 +77,7 @@ module cur_split_grant #(
   logic             g2_ready;
 
   assign g1_info       = g1_fresh_q ? info_read : g1_hold_q;
-  assign g1_desc       = job_table_i[g1_info.job].desc;
+  assign g1_desc       = job_table_i[JobIdxW'(g1_info.job)].desc;
   assign g1_row_lines  = (LineW + 1)'((12'(g1_desc.dim) + 12'(Cfg.lanes - 1)) >> LaneLog2);
   assign g1_cancel     = stop_i[g1_info.job] && (g1_info.bag > stop_bag_i[g1_info.job]);
   assign g1_advance    = g1_valid_q && g2_ready;
