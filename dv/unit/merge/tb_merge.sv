@@ -138,6 +138,7 @@ module tb_merge #(
   longint  last_drain;
   longint  first_output;
   bit      gate_open;
+  int      full_count;
 
   // Job slot settings: dimension, pooling and log2 C
   int      slot_dim         [4] = '{40, 3, 1024, 8};
@@ -262,7 +263,7 @@ module tb_merge #(
         e = new_entry(AdmChunk, slot, bag, c, empties.size());
         undrained[job_serial] = undrained.exists(job_serial) ? undrained[job_serial] + 1 : 1;
         e.part = empties[c] ? shared_empty : random_partial(slot, 0);
-        e.count = empties[c] ? 0 : $urandom_range(1, 16);
+        e.count = empties[c] ? 0 : (full_count != 0 ? full_count : $urandom_range(1, 16));
         e.zeroed = ($urandom_range(0, 19) == 0);
         count += e.count;
         zeroed |= e.zeroed;
@@ -618,6 +619,21 @@ module tb_merge #(
     run_phase($sformatf("stack depth, %0d chunks", chunks));
   endtask
 
+  // One bag of the maximum length: every chunk holds C indices and a partial
+  task automatic phase_full_bag(int log2_chunks);
+    bit     empties[$];
+    longint start;
+    for (int c = 0; c < (1 << log2_chunks); c++) empties.push_back(1'b0);
+    full_count = 1 << slot_log2c[3];
+    start = cycle;
+    $display("[%0d] full bag: %0d chunks of %0d indices", cycle, empties.size(), full_count);
+    add_bag(3, 0, empties, 1);
+    add_end(3, StatusOk, 1, 0, StatusOk, 0, 0, 1, zeroed_so_far(job_serial));
+    run_phase($sformatf("full bag, %0d indices", empties.size() * full_count));
+    $display("[%0d] full bag took %0d cycles", cycle, cycle - start);
+    full_count = 0;
+  endtask
+
   // Idle engine: cycles from the last drain line to the first pooled line
   task automatic phase_latency();
     repeat (50) @(posedge clk);
@@ -682,8 +698,10 @@ module tb_merge #(
 
   initial begin
     int deep;
+    int full;
     int seed;
     if (!$value$plusargs("deep=%d", deep)) deep = 20;
+    if (!$value$plusargs("full=%d", full)) full = 0;
     shared_empty = new();
     shared_empty.empty = 1;
     for (int j = 0; j < Cfg.jobs; j++) begin
@@ -706,6 +724,7 @@ module tb_merge #(
     ready_percent    = 80;
     hold_output      = 0;
     gate_open        = 0;
+    full_count       = 0;
     errors           = 0;
     cycle            = 0;
     job_serial       = 0;
@@ -725,6 +744,18 @@ module tb_merge #(
     join_none
 
     $display("merge test: %0d reducers, %0d lanes, %0d blocks", R, L, Blocks);
+    if (full != 0) begin
+      phase_full_bag(full);
+      // Before its last chunk, a bag of 2^n chunks holds n - 1 stack entries and the carry
+      if (max_sp != full - 1) begin
+        $error("stack reached %0d entries, expected %0d", max_sp, full - 1);
+        errors++;
+      end
+      $display("deepest stack %0d entries plus the carried partial", max_sp);
+      if (errors == 0) $display("PASS: merge unit test");
+      else $error("FAIL: merge unit test, %0d errors", errors);
+      $finish;
+    end
     phase_latency();
     phase_out_of_order();
     phase_empty_patterns();
