@@ -12,7 +12,7 @@ include tools/tools.mk
 # Units whose mutants run in CI: those whose own tests pass
 MUTANT_UNITS ?= regs idx split gather rob reduce arith merge post out
 
-.PHONY: all lint lint-verilator lint-slang test elab coverage formal mutants model synth pnr print-sim clean
+.PHONY: all lint lint-verilator lint-slang test elab coverage formal deep-bag mutants model synth pnr print-sim clean
 
 all: lint test elab
 
@@ -54,6 +54,10 @@ coverage: $(PY)
 # Formal proofs at small sizes
 formal:
 	bash formal/run.sh
+
+# Merge unit run of one bag of 2^24 indices
+deep-bag:
+	BUILD=$(BUILD) bash dv/unit/merge/deep_bag.sh
 
 # One-line RTL faults on copies of the tree
 mutants: $(PY)
