@@ -106,6 +106,40 @@ def slverr_row(s):
     assert res[0].status == m.ST_READ_ERROR
 
 
+def slverr_row_ports(s):
+    """Every chunk of bag 0 reads the failing row, and its eight chunks spread over all ports."""
+    busy_memory(s)
+    rows = 300
+    bad = 17
+    bags = [[bad] * 128] + random_bags(s.rng, 10, 1, 30, rows)
+    job = s.job(bags=bags, dim=64, rows=rows, log2_chunk=4)
+    addr = job.table_base + bad * job.stride
+    s.slverr(addr & ~63, (addr & ~63) + 63)
+    res = run_jobs_checked(s, [job, s.job(bags=random_bags(s.rng, 4, 1, 10, 50), dim=8, rows=50)])
+    assert res[0].status == m.ST_READ_ERROR and len(res[0].bags) == 0
+    s.read(ring_reg(0, ERR_STATUS), (0 << 16) | m.ST_READ_ERROR)
+    s.read(ring_reg(0, ERR_BAG), 0)
+    s.read(ring_reg(0, ERR_POS), 0)
+
+
+def reset_stream_valid(s):
+    """Reset while the output holds a valid beat that the stream does not take."""
+    s.memory_timing(100, 200, 0, 0, 0)
+    s.tready(0)
+    rows = 256
+    s.setup_ring(0, desc_size=4, cpl_size=4)
+    s.submit(0, [s.job(bags=random_bags(s.rng, 20, 1, 20, rows), dim=64, rows=rows, log2_chunk=4)])
+    s.delay(3000)
+    s.reset(6)
+    s.tready(100)
+    s.read(ring_reg(0, DESC_HEAD), 0)
+    s.read(ring_reg(0, CPL_TAIL), 0)
+    s.setup_ring(0, desc_size=4, cpl_size=4)
+    s.submit(0, [s.job(bags=random_bags(s.rng, 12, 0, 30, rows), dim=40, rows=rows, log2_chunk=4)])
+    s.expect_records(0, 1)
+    s.check_stream_done()
+
+
 def offset_error(s):
     s.memory_timing(400, 600, 30, 20, 20)
     s.tready(50)
@@ -221,6 +255,10 @@ TESTS = [
          doc="out-of-range index under the abort policy, then the next job on the ring"),
     dict(name="slverr_row", builds=BOTH, seed=7, build=slverr_row,
          doc="SLVERR on a row read aborts at its bag"),
+    dict(name="slverr_row_ports", builds=["default"], seed=71, build=slverr_row_ports,
+         doc="SLVERR on one row read by every chunk of bag 0, on all four row ports"),
+    dict(name="reset_stream_valid", builds=BOTH, seed=72, build=reset_stream_valid,
+         doc="reset while the output stream holds a valid beat, then a new job"),
     dict(name="offset_error_far", builds=["default"], seed=8, build=offset_error,
          doc="offsets not monotonic at bag 900 of 1,000 under slow memory"),
     dict(name="cpl_queue_full", builds=["default"], seed=9, build=cpl_queue_full,

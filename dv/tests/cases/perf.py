@@ -12,11 +12,11 @@ def _target1_job(s, **kw):
                  **kw)
 
 
-def _run_measured(s, job, metric, limit, op=">=", max_cycles=400000):
+def _run_measured(s, job, metric, limit, op=">=", max_cycles=400000, label=SLOT_LABEL):
     s.memory_timing(400, 400, 0, 0, 0)
     s.tready(100)
     s.setup_ring(0, desc_size=2, cpl_size=2)
-    s.metrics[metric] = dict(label=SLOT_LABEL, op=op, limit=limit, unit="%")
+    s.metrics[metric] = dict(label=label, op=op, limit=limit, unit="%")
     s.submit(0, [job])
     s.expect_records(0, 1)
     s.check_stream_done()
@@ -27,15 +27,19 @@ def target1_c256(s):
     _run_measured(s, _target1_job(s, log2_chunk=8), "beat_slot_pct", 90)
 
 
+def _index_port_job(s, log2_chunk):
+    """64-bit indices and FP32 weights take 0.75 index-port beats per row, so the index port
+    bounds the row ports to two thirds of their beat slots and must itself stream."""
+    job = _target1_job(s, log2_chunk=log2_chunk, index64=True, pool=m.POOL_WEIGHTED)
+    _run_measured(s, job, "index_slot_pct", 90, label="index-port beat slots carrying data")
+
+
 def target1_index64(s):
-    """64-bit indices and FP32 weights: the index port bounds the rows to 67% of the beat slots."""
-    _run_measured(s, _target1_job(s, log2_chunk=4, index64=True, pool=m.POOL_WEIGHTED),
-                  "beat_slot_pct", 67, op="<=")
+    _index_port_job(s, 4)
 
 
 def target1_index64_c256(s):
-    _run_measured(s, _target1_job(s, log2_chunk=8, index64=True, pool=m.POOL_WEIGHTED),
-                  "beat_slot_pct", 67, op="<=")
+    _index_port_job(s, 8)
 
 
 def target2_c16(s):
@@ -84,9 +88,9 @@ TESTS = [
     dict(name="target1_c256", builds=["default"], seed=51, build=target1_c256,
          doc="target 1 workload at C = 256 against 90% of beat slots"),
     dict(name="target1_index64", builds=["default"], seed=52, build=target1_index64,
-         doc="target 1 workload with 64-bit indices and FP32 weights against the stated 67% bound"),
+         doc="target 1 workload with 64-bit indices and FP32 weights: index-port beat slots against 90%"),
     dict(name="target1_index64_c256", builds=["default"], seed=55, build=target1_index64_c256,
-         doc="as target1_index64 at C = 256, where the index port is the only bound"),
+         doc="as target1_index64 at C = 256"),
     dict(name="target2_c16", builds=["default"], seed=53, build=target2_c16,
          doc="target 2 workload at C = 16 against 1.2 x beats / 4 + 2,000"),
     dict(name="round_robin_ports", builds=["default", "reduced"], seed=54, build=round_robin_ports,
