@@ -260,6 +260,18 @@ module tb_top;
     end
   end
 
+  // Index-port beats per bucket from the first index-port beat
+  longint first_index_beat = -1;
+  int unsigned index_bucket_beats[$];
+  always @(posedge clk) begin
+    if (rst_n && idx_rsp.r_valid && idx_req.r_ready) begin
+      if (first_index_beat < 0) first_index_beat = cycle;
+      while (index_bucket_beats.size() <= (cycle - first_index_beat) / BucketCycles)
+      index_bucket_beats.push_back(0);
+      index_bucket_beats[(cycle-first_index_beat)/BucketCycles]++;
+    end
+  end
+
   // Beats and busy span of each row port
   longint port_beats[Ports];
   longint port_first[Ports];
@@ -306,6 +318,19 @@ module tb_top;
     if (hi <= lo) return 0;
     for (int unsigned k = lo; k < hi; k++) sum += bucket_beats[k];
     return int'(sum * 100 / (longint'(Ports) * BucketCycles * (hi - lo)));
+  endfunction
+
+  // Index-port beat slots in use over the middle 80% of its read traffic
+  function automatic int unsigned index_slot_percent();
+    longint sum;
+    int unsigned lo;
+    int unsigned hi;
+    sum = 0;
+    lo  = index_bucket_beats.size() / 10;
+    hi  = index_bucket_beats.size() - index_bucket_beats.size() / 10;
+    if (hi <= lo) return 0;
+    for (int unsigned k = lo; k < hi; k++) sum += index_bucket_beats[k];
+    return int'(sum * 100 / (longint'(BucketCycles) * (hi - lo)));
   endfunction
 
   // Index-port beat slots in use over the middle 80% of its read traffic
@@ -618,6 +643,7 @@ module tb_top;
     if (Cfg.training) dump_changes({image_dir, "/image.txt"});
     $display("METRIC row_beats %0d", row_beats);
     $display("METRIC beat_slot_pct %0d", beat_slot_percent());
+    $display("METRIC index_slot_pct %0d", index_slot_percent());
     $display("METRIC index_slot_pct %0d", index_slot_percent());
     for (int p = 0; p < Ports; p++) begin
       $display("METRIC port%0d_beats %0d", p, port_beats[p]);
