@@ -43,7 +43,7 @@ run() {
   cmd=${cmd//\{seed\}/$seed}
   cmd=${cmd//\{workdir\}/$dir}
   if timeout 120 $cmd >"$log" 2>&1 && grep -q "^PASS$" "$log"; then
-    grep -E "^(scenario|rate|G lines)" "$log" | sed 's/^/  /'
+    grep -E "^(scenario|rate|G lines|loads)" "$log" | sed 's/^/  /'
   else
     grep -vE "^ +Time:" "$log" | tail -20
     echo "update_data: $name failed"
@@ -57,6 +57,7 @@ run random2 2 "" ""
 run random3 3 "" "+gap=10 +stall=60"
 run random4 4 "" "+gap=60 +stall=10"
 run random5 5 "--dims 1,2,15,16,17,31,33,1023" "+gap=20 +stall=40"
+run slots 8 "--dims 1,2,3,16,17,1,5,9 --loads 160 --rows 320" "+gap=10 +stall=50"
 
 # Full rate: no gaps and no backpressure, with the ordered sum reading beside the rows
 run rate1024 6 "--mode rate --dims 1024 --loads 4 --rows 64" "+gap=0 +stall=0 +latency=8 +min_rate=95"

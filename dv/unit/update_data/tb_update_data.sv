@@ -194,6 +194,8 @@ module tb_update_data;
 
   // Agent state
   int                    loads_sent;
+  longint                load_waits;
+  int                    slots_peak;
   read_c                 grad_reads        [        $];
   int                    grad_read_load;
   int                    grad_read_piece;
@@ -393,8 +395,12 @@ module tb_update_data;
       load_valid <= 1'b0;
       load <= '0;
       loads_sent = 0;
+      load_waits = 0;
+      slots_peak = 0;
     end else begin
       if (load_valid && load_ready) loads_sent++;
+      if (load_valid && !load_ready) load_waits++;
+      if (loads_sent - loads_freed > slots_peak) slots_peak = loads_sent - loads_freed;
       if (!load_valid || load_ready) begin
         next = loads_sent;
         if (next < loads.size() && !chance(gap)) begin
@@ -884,6 +890,8 @@ module tb_update_data;
                row_beats_taken, rate, wdata_taken, write_rate);
       $display("G lines checked: %0d on the row port, %0d on the sum port", row_lines_checked,
                sum_checked);
+      $display("loads: %0d cycles waiting for room, at most %0d slots held", load_waits,
+               slots_peak);
       if (rate < min_rate) fail($sformatf("row beat rate %0d%% below %0d%%", rate, min_rate));
       if (grad_reads.size() != 0 || row_reads.size() != 0) fail("beats left over");
       if (errors == 0) $display("PASS");
