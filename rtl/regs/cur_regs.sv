@@ -37,6 +37,7 @@ module cur_regs #(
   localparam int unsigned BeatW = $clog2(DescBeats);
   localparam int unsigned DescW = DescBeats * IdxDataW;
   localparam int unsigned PtrW = $clog2(Jobs);
+  localparam int unsigned Slots = 1 << PtrW;
 
   typedef enum logic [2:0] {
     SlotFree,
@@ -45,6 +46,22 @@ module cur_regs #(
     SlotRunning,
     SlotFinished
   } slot_state_e;
+
+  // Per-slot fields read through the slot pointers
+  typedef struct packed {
+    slot_state_e         state;
+    logic [RingW-1:0]    ring;
+    logic [DescIdxW-1:0] desc_index;
+    status_e             verdict;
+    logic                aborted;
+    logic                backward;
+    logic                irq_en;
+    status_e             fin_status;
+    logic                fin_zeroed;
+    logic [BagW-1:0]     fin_bags;
+    logic [BagW-1:0]     fin_bag;
+    logic [31:0]         fin_pos;
+  } slot_view_t;
 
   typedef enum logic [1:0] {
     FetchIdle,
@@ -164,27 +181,48 @@ module cur_regs #(
   );
 
   // Hold job slots, allocated and freed in admission order
-  slot_state_e                               state_q     [Jobs];
-  logic        [    RingW-1:0]               job_ring_q  [Jobs];
-  logic        [ DescIdxW-1:0]               desc_index_q[Jobs];
-  logic        [DescBeats-1:0][IdxDataW-1:0] desc_q      [Jobs];
-  status_e                                   verdict_q   [Jobs];
-  logic                                      abort_q     [Jobs];
-  status_e                                   fin_status_q[Jobs];
-  logic                                      fin_zeroed_q[Jobs];
-  logic        [     BagW-1:0]               fin_bags_q  [Jobs];
-  logic        [     BagW-1:0]               fin_bag_q   [Jobs];
-  logic        [         31:0]               fin_pos_q   [Jobs];
+  slot_state_e                               state_q     [ Jobs];
+  logic        [    RingW-1:0]               job_ring_q  [ Jobs];
+  logic        [ DescIdxW-1:0]               desc_index_q[ Jobs];
+  logic        [DescBeats-1:0][IdxDataW-1:0] desc_q      [ Jobs];
+  status_e                                   verdict_q   [ Jobs];
+  logic                                      abort_q     [ Jobs];
+  status_e                                   fin_status_q[ Jobs];
+  logic                                      fin_zeroed_q[ Jobs];
+  logic        [     BagW-1:0]               fin_bags_q  [ Jobs];
+  logic        [     BagW-1:0]               fin_bag_q   [ Jobs];
+  logic        [         31:0]               fin_pos_q   [ Jobs];
   logic        [     PtrW-1:0]               alloc_ptr_q;
   logic        [     PtrW-1:0]               fill_ptr_q;
   logic        [     PtrW-1:0]               start_ptr_q;
   logic        [     PtrW-1:0]               cpl_ptr_q;
+  slot_view_t                                slot_view   [Slots];
 
   for (genvar j = 0; j < Jobs; j++) begin : g_table
     assign job_table_o[j].ring       = job_ring_q[j];
     assign job_table_o[j].desc_index = desc_index_q[j];
     assign job_table_o[j].desc       = desc_t'(DescW'(desc_q[j])) & DescKeep;
     assign abort_o[j]                = abort_q[j] && (state_q[j] == SlotRunning);
+  end
+
+  // Read slots through a table of 2^PtrW entries, so no pointer value can pass its end
+  for (genvar j = 0; j < Slots; j++) begin : g_view
+    if (j < Jobs) begin : g_slot
+      assign slot_view[j].state      = state_q[j];
+      assign slot_view[j].ring       = job_ring_q[j];
+      assign slot_view[j].desc_index = desc_index_q[j];
+      assign slot_view[j].verdict    = verdict_q[j];
+      assign slot_view[j].aborted    = abort_q[j];
+      assign slot_view[j].backward   = job_table_o[j].desc.op == OpBackward;
+      assign slot_view[j].irq_en     = job_table_o[j].desc.irq_en;
+      assign slot_view[j].fin_status = fin_status_q[j];
+      assign slot_view[j].fin_zeroed = fin_zeroed_q[j];
+      assign slot_view[j].fin_bags   = fin_bags_q[j];
+      assign slot_view[j].fin_bag    = fin_bag_q[j];
+      assign slot_view[j].fin_pos    = fin_pos_q[j];
+    end else begin : g_pad
+      assign slot_view[j] = '0;
+    end
   end
 
   // Pick a ring and form the descriptor address
@@ -197,7 +235,7 @@ module cur_regs #(
   logic         [   Rings-1:0] arb_grant;
   logic                        slot_free;
 
-  assign slot_free = (state_q[alloc_ptr_q] == SlotFree);
+  assign slot_free = (slot_view[alloc_ptr_q].state == SlotFree);
   assign pick      = (fetch_state_q == FetchIdle) && slot_free && (ring_ready != '0);
 
   cur_rr_arb #(
@@ -262,6 +300,8 @@ module cur_regs #(
   logic                offset64_q;
   logic                index64_q;
   logic                weights_en_q;
+  logic                backward_q;
+  logic                adagrad_q;
   // verilator lint_off UNUSEDSIGNAL
   // Only the checked fields of the repeated beat are read
   desc_t               beat_view;
@@ -300,6 +340,10 @@ module cur_regs #(
       BeatW'(3): begin
         beat_desc_err = weights_en_q && (beat_view.weights_addr[1:0] != '0);
       end
+      BeatW'(6): begin
+        beat_desc_err = Cfg.training && backward_q && adagrad_q
+            && (beat_view.state_base[1:0] != '0);
+      end
       default: ;
     endcase
   end
@@ -322,6 +366,8 @@ module cur_regs #(
       offset64_q   <= 1'b0;
       index64_q    <= 1'b0;
       weights_en_q <= 1'b0;
+      backward_q   <= 1'b0;
+      adagrad_q    <= 1'b0;
     end else if (desc_beat) begin
       beat_q <= beat_q + 1'b1;
       if (desc_last) begin
@@ -335,33 +381,51 @@ module cur_regs #(
         offset64_q   <= beat_view.offset64;
         index64_q    <= beat_view.index64;
         weights_en_q <= beat_view.weights_en;
+        backward_q   <= beat_view.op == OpBackward;
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (desc_beat) begin
-      desc_q[fill_ptr_q][beat_q] <= desc_beat_i.data;
+      if (beat_q == BeatW'(4)) begin
+        adagrad_q <= beat_view.adagrad;
+      end
     end
   end
 
   // Halt the ring of a failed descriptor read
   assign desc_err_valid = desc_last && beat_err;
-  assign desc_err_ring  = job_ring_q[fill_ptr_q];
-  assign desc_err_index = desc_index_q[fill_ptr_q];
+  assign desc_err_ring  = slot_view[fill_ptr_q].ring;
+  assign desc_err_index = slot_view[fill_ptr_q].desc_index;
 
   // Start jobs in admission order, or finish them here
   logic               start_pending;
   logic               start_run;
   logic               start_take;
+  logic               start_hold;
+  logic               job_in_flight;
+  logic               backward_in_flight;
   logic               job_start_valid_q;
   logic    [PtrW-1:0] job_start_q;
   status_e            local_status;
 
-  assign start_pending = (state_q[start_ptr_q] == SlotDecoded);
-  assign start_run = (verdict_q[start_ptr_q] == StatusOk) && !abort_q[start_ptr_q];
-  assign start_take = start_pending && (!start_run || !job_start_valid_q || job_start_ready_i);
-  assign local_status  = (verdict_q[start_ptr_q] != StatusOk) ? verdict_q[start_ptr_q] : StatusAborted;
+  assign start_pending = (slot_view[start_ptr_q].state == SlotDecoded);
+  assign start_run = (slot_view[start_ptr_q].verdict == StatusOk) && !slot_view[start_ptr_q].aborted;
+  assign start_take = start_pending
+      && (!start_run || (!start_hold && (!job_start_valid_q || job_start_ready_i)));
+
+  // Run a backward job alone, so every job sees the table as the jobs before it left it
+  always_comb begin
+    job_in_flight      = 1'b0;
+    backward_in_flight = 1'b0;
+    for (int j = 0; j < Jobs; j++) begin
+      if (state_q[j] == SlotRunning) begin
+        job_in_flight      = 1'b1;
+        backward_in_flight = backward_in_flight || slot_view[j].backward;
+      end
+    end
+  end
+
+  assign start_hold = Cfg.training
+      && (backward_in_flight || (slot_view[start_ptr_q].backward && job_in_flight));
+  assign local_status  = (slot_view[start_ptr_q].verdict != StatusOk) ?
+      slot_view[start_ptr_q].verdict : StatusAborted;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -397,17 +461,17 @@ module cur_regs #(
   // with its own status
   always_comb begin
     record              = '0;
-    record.desc_index   = desc_index_q[cpl_ptr_q];
-    record.zeroed       = fin_zeroed_q[cpl_ptr_q];
-    record.bags_emitted = fin_bags_q[cpl_ptr_q];
-    record.status       = fin_status_q[cpl_ptr_q];
-    record.error_bag    = fin_bag_q[cpl_ptr_q];
-    record.error_pos    = fin_pos_q[cpl_ptr_q];
+    record.desc_index   = slot_view[cpl_ptr_q].desc_index;
+    record.zeroed       = slot_view[cpl_ptr_q].fin_zeroed;
+    record.bags_emitted = slot_view[cpl_ptr_q].fin_bags;
+    record.status       = slot_view[cpl_ptr_q].fin_status;
+    record.error_bag    = slot_view[cpl_ptr_q].fin_bag;
+    record.error_pos    = slot_view[cpl_ptr_q].fin_pos;
   end
 
   // Drop the slot of a failed descriptor read without a record
-  assign cpl_skip = (cpl_state_q == CplIdle) && (state_q[cpl_ptr_q] == SlotFinished)
-      && (verdict_q[cpl_ptr_q] == StatusReadError);
+  assign cpl_skip = (cpl_state_q == CplIdle) && (slot_view[cpl_ptr_q].state == SlotFinished)
+      && (slot_view[cpl_ptr_q].verdict == StatusReadError);
   assign record_valid = (cpl_state_q == CplWait) && cpl_resp_valid_i;
   assign cpl_free = record_valid || cpl_skip;
 
@@ -423,10 +487,10 @@ module cur_regs #(
     end else begin
       unique case (cpl_state_q)
         CplIdle: begin
-          if ((state_q[cpl_ptr_q] == SlotFinished) && !cpl_skip) begin
-            cpl_ring_q   <= job_ring_q[cpl_ptr_q];
+          if ((slot_view[cpl_ptr_q].state == SlotFinished) && !cpl_skip) begin
+            cpl_ring_q   <= slot_view[cpl_ptr_q].ring;
             record_q     <= record;
-            record_irq_q <= job_table_o[cpl_ptr_q].desc.irq_en;
+            record_irq_q <= slot_view[cpl_ptr_q].irq_en;
             cpl_state_q  <= CplAddLow;
           end
         end
@@ -528,6 +592,9 @@ module cur_regs #(
 
     // Store slot data
     always_ff @(posedge clk_i) begin
+      if (desc_beat && (fill_ptr_q == PtrW'(j))) begin
+        desc_q[j][beat_q] <= desc_beat_i.data;
+      end
       if (allocate) begin
         job_ring_q[j]   <= pick_ring;
         desc_index_q[j] <= desc_head[pick_ring];
@@ -699,20 +766,45 @@ module cur_regs #(
       |-> record_q.desc_index == DescIdxW'((32'(record_last_q[cpl_ring_q]) + 1)
           % 32'(u_file.desc_size_q[cpl_ring_q])));
 
+  // Run a backward job with no other job beside it
+  logic [Jobs-1:0] running;
+  logic [Jobs-1:0] running_backward;
+
+  for (genvar j = 0; j < Jobs; j++) begin : g_running
+    assign running[j]          = state_q[j] == SlotRunning;
+    assign running_backward[j] = running[j] && slot_view[j].backward;
+  end
+
+  a_backward_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) running_backward != '0 |-> $onehot(
+      running
+  ));
+
   for (genvar j = 0; j < Jobs; j++) begin : g_slot_checks
     logic held;
+    logic held_q;
     job_t entry;
+    job_t entry_q;
 
     assign held  = (state_q[j] == SlotDecoded) || (state_q[j] == SlotRunning)
         || (state_q[j] == SlotFinished);
     assign entry = job_table_o[j];
 
+    // Keep the previous entry in flops. Verilator 5.052 resolves $past of a signal declared in a
+    // generate-for block to the copy in the first block: with `logic [7:0] e; assign e = 8'(j);`
+    // in each block, `assert property (@(posedge clk) e == $past(e))` fails in every block but 0.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_q  <= 1'b0;
+        entry_q <= '0;
+      end else begin
+        held_q  <= held;
+        entry_q <= entry;
+      end
+    end
+
     a_table_stable :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) held && $past(
-        held
-    ) |-> entry == $past(
-        entry
-    ));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) held && held_q |-> entry == entry_q);
     a_free_not_aborted :
     assert property (@(posedge clk_i) disable iff (!rst_ni) state_q[j] == SlotFree |-> !abort_q[j]);
   end
