@@ -1,0 +1,1343 @@
+// Backward update unit
+
+module cur_update #(
+    parameter cur_pkg::cfg_t Cfg = cur_pkg::CfgTraining
+) (
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  cur_pkg::job_t   [         Cfg.jobs-1:0] job_table_i,
+    input  logic            [         Cfg.jobs-1:0] abort_i,
+    input  logic                                    bwd_valid_i,
+    output logic                                    bwd_ready_o,
+    input  cur_pkg::bwd_t                           bwd_i,
+    output logic                                    rd_valid_o,
+    input  logic                                    rd_ready_i,
+    output cur_pkg::rd_t                            rd_o,
+    input  logic                                    beat_valid_i,
+    output logic                                    beat_ready_o,
+    input  cur_pkg::beat_t                          beat_i,
+    input  logic            [cur_pkg::RowDataW-1:0] beat_data_i,
+    output logic                                    wcmd_valid_o,
+    input  logic                                    wcmd_ready_i,
+    output cur_pkg::wcmd_t                          wcmd_o,
+    output logic                                    wdata_valid_o,
+    input  logic                                    wdata_ready_i,
+    output cur_pkg::wdata_t                         wdata_o,
+    input  logic                                    wresp_valid_i,
+    input  cur_pkg::wresp_t                         wresp_i,
+    output logic                                    done_valid_o,
+    input  logic                                    done_ready_i,
+    output cur_pkg::done_t                          done_o
+);
+
+  import cur_pkg::*;
+  import cur_update_pkg::*;
+
+  localparam int unsigned JobIdxW = $clog2(Cfg.jobs);
+  localparam int unsigned Entries = HazardEntries;
+  localparam int unsigned HandleW = GradSlotW;
+  localparam int unsigned Depth = 64;
+  localparam int unsigned CreditW = $clog2(Depth + 1);
+  localparam int unsigned Stages = 6;
+  localparam int unsigned PageBits = 12;
+  localparam int unsigned BeatBits = 6;
+  localparam int unsigned RowsW = 16;
+
+  // Claimed update, as parked in the table
+  typedef struct packed {
+    logic [31:0]        index;
+    logic [HandleW-1:0] handle;
+    logic [HandleW-1:0] slot;
+    logic [FpW-1:0]     scale;
+    logic [BagW-1:0]    bag;
+    logic [31:0]        pos;
+  } claim_t;
+
+  // Row read waiting for the read port
+  typedef struct packed {
+    logic [HazW-1:0]    entry;
+    logic [AddrW-1:0]   addr;
+    logic [HandleW-1:0] slot;
+    logic [FpW-1:0]     scale;
+    logic [FpW-1:0]     rate;
+  } row_item_t;
+
+  // Adagrad update waiting for its state word and S
+  typedef struct packed {
+    logic [HazW-1:0]    entry;
+    logic [HandleW-1:0] handle;
+    logic [AddrW-1:0]   row_addr;
+    logic [AddrW-1:0]   state_addr;
+    logic [HandleW-1:0] slot;
+    logic [FpW-1:0]     scale;
+  } pend_t;
+
+  typedef struct packed {
+    logic [HazW-1:0]  entry;
+    logic [AddrW-1:0] addr;
+  } state_rd_t;
+
+  typedef struct packed {
+    logic [HazW-1:0]  entry;
+    logic [AddrW-1:0] addr;
+    logic [FpW-1:0]   value;
+  } state_wr_t;
+
+  typedef struct packed {
+    logic [FpW-1:0] value;
+    logic           err;
+  } state_val_t;
+
+  // Write data owner, in command order
+  typedef struct packed {
+    logic state;
+    logic drop;
+  } worder_t;
+
+  // Job fields; the descriptor is read in part
+  logic  [JobW-1:0] job;
+  /* verilator lint_off UNUSEDSIGNAL */
+  desc_t            desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic             adagrad;
+  logic             weighted;
+
+  assign desc     = job_table_i[JobIdxW'(job)].desc;
+  assign adagrad  = desc.adagrad;
+  assign weighted = (desc.pool == PoolWeighted);
+
+  // Stop state: the earliest failing position, and whether a read or write error halts issue
+  logic                  stop_q;
+  status_e               stop_status_q;
+  logic    [   BagW-1:0] stop_bag_q;
+  logic    [       31:0] stop_pos_q;
+  logic                  halt_q;
+  logic                  finish;
+  logic                  complete;
+
+  // Index checks, gradient loads and lookahead
+  logic                  load_valid;
+  logic                  load_ready;
+  gload_t                load;
+  logic                  gready_valid;
+  logic                  gready_ready;
+  gready_t               gready;
+  logic                  free_valid;
+  logic    [HandleW-1:0] free_slot;
+  logic                  upd_valid;
+  logic                  upd_ready;
+  logic    [ IndexW-1:0] upd_index;
+  claim_t                upd_claim;
+  logic                  used_valid;
+  logic    [HandleW-1:0] used_handle;
+  logic                  new_valid;
+  logic    [HandleW-1:0] new_handle;
+  logic                  front_stop_valid;
+  status_e               front_stop_status;
+  logic    [   BagW-1:0] front_stop_bag;
+  logic    [       31:0] front_stop_pos;
+  logic                  front_stop_halt;
+  logic                  end_seen;
+  status_e               end_status;
+  logic    [   BagW-1:0] end_bag;
+  logic                  zeroed;
+  logic                  quiet;
+
+  cur_update_ctl_front #(
+      .Cfg(Cfg)
+  ) u_front (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .job_table_i  (job_table_i),
+      .abort_i      (abort_i),
+      .bwd_valid_i  (bwd_valid_i),
+      .bwd_ready_o  (bwd_ready_o),
+      .bwd_i        (bwd_i),
+      .load_valid_o (load_valid),
+      .load_ready_i (load_ready),
+      .load_o       (load),
+      .ready_valid_i(gready_valid),
+      .ready_ready_o(gready_ready),
+      .ready_i      (gready),
+      .free_valid_o (free_valid),
+      .free_slot_o  (free_slot),
+      .upd_valid_o  (upd_valid),
+      .upd_ready_i  (upd_ready),
+      .upd_index_o  (upd_index),
+      .upd_handle_o (upd_claim.handle),
+      .upd_slot_o   (upd_claim.slot),
+      .upd_scale_o  (upd_claim.scale),
+      .upd_bag_o    (upd_claim.bag),
+      .upd_pos_o    (upd_claim.pos),
+      .used_valid_i (used_valid),
+      .used_handle_i(used_handle),
+      .new_valid_o  (new_valid),
+      .new_handle_o (new_handle),
+      .halt_i       (halt_q),
+      .finish_i     (finish),
+      .stop_valid_o (front_stop_valid),
+      .stop_status_o(front_stop_status),
+      .stop_bag_o   (front_stop_bag),
+      .stop_pos_o   (front_stop_pos),
+      .stop_halt_o  (front_stop_halt),
+      .end_o        (end_seen),
+      .end_status_o (end_status),
+      .end_bag_o    (end_bag),
+      .zeroed_o     (zeroed),
+      .job_o        (job),
+      .quiet_o      (quiet)
+  );
+
+  assign upd_claim.index = upd_index[31:0];
+
+  // Hazard table
+  logic              claim_valid;
+  logic              claim_ready;
+  logic   [HazW-1:0] claim_entry;
+  claim_t            claim;
+  logic              release_valid;
+  logic   [HazW-1:0] release_entry;
+  logic              table_idle;
+
+  cur_update_hazard #(
+      .Entries(Entries),
+      .Places (ParkedEntries),
+      .IndexW (IndexW),
+      .data_t (claim_t)
+  ) u_hazard (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .in_valid_i     (upd_valid),
+      .in_ready_o     (upd_ready),
+      .in_index_i     (upd_index),
+      .in_data_i      (upd_claim),
+      .out_valid_o    (claim_valid),
+      .out_ready_i    (claim_ready),
+      .out_entry_o    (claim_entry),
+      .out_data_o     (claim),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .out_woken_o    (),
+      .parked_o       (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .release_valid_i(release_valid),
+      .release_entry_i(release_entry),
+      .idle_o         (table_idle)
+  );
+
+  // Owner of each entry, for errors and gradient use
+  logic [Entries-1:0][   BagW-1:0] owner_bag_q;
+  logic [Entries-1:0][       31:0] owner_pos_q;
+  logic [Entries-1:0][HandleW-1:0] owner_handle_q;
+
+  // Credits of the queue after the issue pipeline: row reads for SGD, pending updates for Adagrad
+  logic [CreditW-1:0]              issue_credit_q;
+  logic                            issue_pop;
+  logic                            claim_take;
+  logic                            claim_drop;
+  logic                            drain_claim;
+
+  assign claim_take  = claim_valid && !halt_q && (issue_credit_q < CreditW'(Depth));
+  assign claim_drop  = claim_valid && halt_q && drain_claim;
+  assign claim_ready = claim_take || claim_drop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_credit_q <= '0;
+    end else begin
+      issue_credit_q <= issue_credit_q + CreditW'(claim_take) - CreditW'(issue_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (claim_take) begin
+      owner_bag_q[claim_entry]    <= claim.bag;
+      owner_pos_q[claim_entry]    <= claim.pos;
+      owner_handle_q[claim_entry] <= claim.handle;
+    end
+  end
+
+  // Issue pipeline: row and state addresses. The row multiply takes 16x8 partial products, then
+  // 16x16 products, then the cross terms and the full product, as in the gather.
+  logic   [Stages-1:0]                 pipe_valid_q;
+  logic   [Stages-1:0][HazW-1:0]       pipe_entry_q;
+  claim_t [Stages-1:0]                 pipe_claim_q;
+  logic   [       1:0][     3:0][23:0] part_q;
+  logic   [       1:0][     1:0][31:0] prod_q;
+  logic   [      32:0]                 mid_q;
+  logic   [      63:0]                 outer_q;
+  logic   [      63:0]                 product_q;
+  logic   [ AddrW-1:0]                 row_addr_q;
+  logic   [ AddrW-1:0]                 state_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_valid_q <= '0;
+    end else begin
+      pipe_valid_q <= {pipe_valid_q[Stages-2:0], claim_take};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pipe_entry_q[0] <= claim_entry;
+    pipe_claim_q[0] <= claim;
+    for (int s = 1; s < Stages; s++) begin
+      pipe_entry_q[s] <= pipe_entry_q[s-1];
+      pipe_claim_q[s] <= pipe_claim_q[s-1];
+    end
+    for (int h = 0; h < 2; h++) begin
+      for (int q = 0; q < 4; q++) begin
+        part_q[h][q] <= 24'(pipe_claim_q[0].index[16*h+:16]) * 24'(desc.row_stride[8*q+:8]);
+      end
+    end
+    for (int h = 0; h < 2; h++) begin
+      for (int k = 0; k < 2; k++) begin
+        prod_q[h][k] <= 32'(part_q[h][2*k]) + {part_q[h][2*k+1], 8'd0};
+      end
+    end
+    mid_q        <= 33'(prod_q[0][1]) + 33'(prod_q[1][0]);
+    outer_q      <= {prod_q[1][1], prod_q[0][0]};
+    product_q    <= outer_q + {15'd0, mid_q, 16'd0};
+    row_addr_q   <= desc.table_base + product_q;
+    state_addr_q <= desc.state_base + {30'd0, pipe_claim_q[4].index, 2'b00};
+  end
+
+  // Issue a claimed update
+  logic              issue_valid;
+  logic   [HazW-1:0] issue_entry;
+  /* verilator lint_off UNUSEDSIGNAL */
+  claim_t            issue_claim;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic              issue_sum;
+
+  assign issue_valid = pipe_valid_q[Stages-1];
+  assign issue_entry = pipe_entry_q[Stages-1];
+  assign issue_claim = pipe_claim_q[Stages-1];
+
+  // S of a bag for sum and mean, or of each position for weighted sum
+  logic [GradSlots-1:0]          bag_sum_asked_q;
+  logic [GradSlots-1:0]          bag_sum_valid_q;
+  logic [GradSlots-1:0][FpW-1:0] bag_sum_q;
+
+  assign issue_sum = adagrad && (weighted || !bag_sum_asked_q[issue_claim.handle]);
+
+  // Queues after the issue pipeline
+  logic      row_push;
+  row_item_t row_in;
+  logic      row_valid;
+  row_item_t row_head;
+  logic      row_pop;
+  logic      row_room;
+
+  logic      pend_valid;
+  pend_t     pend_in;
+  pend_t     pend_head;
+  logic      pend_pop;
+  logic      pend_room;
+
+  logic      state_rd_valid;
+  state_rd_t state_rd_in;
+  state_rd_t state_rd_head;
+  logic      state_rd_pop;
+  logic      state_rd_room;
+
+  sreq_t     sreq_in;
+  logic      sreq_pop;
+  logic      sreq_room;
+
+  logic      rate_out_valid;
+  rate_out_t rate_out;
+  /* verilator lint_off UNUSEDSIGNAL */
+  pend_t     shadow_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      shadow_valid;
+  logic      shadow_room;
+  logic      rate_in_valid;
+
+  assign pend_in.entry      = issue_entry;
+  assign pend_in.handle     = issue_claim.handle;
+  assign pend_in.row_addr   = row_addr_q;
+  assign pend_in.state_addr = state_addr_q;
+  assign pend_in.slot       = issue_claim.slot;
+  assign pend_in.scale      = issue_claim.scale;
+
+  assign state_rd_in.entry  = issue_entry;
+  assign state_rd_in.addr   = state_addr_q;
+
+  assign sreq_in.entry      = issue_entry;
+  assign sreq_in.job        = job;
+  assign sreq_in.slot       = issue_claim.slot;
+  assign sreq_in.scale      = issue_claim.scale;
+
+  // SGD rows come from the issue pipeline, Adagrad rows from the rate chain
+  always_comb begin
+    if (adagrad) begin
+      row_push     = rate_out_valid;
+      row_in.entry = rate_out.entry;
+      row_in.addr  = shadow_head.row_addr;
+      row_in.slot  = shadow_head.slot;
+      row_in.scale = shadow_head.scale;
+      row_in.rate  = rate_out.rate;
+    end else begin
+      row_push     = issue_valid;
+      row_in.entry = issue_entry;
+      row_in.addr  = row_addr_q;
+      row_in.slot  = issue_claim.slot;
+      row_in.scale = issue_claim.scale;
+      row_in.rate  = desc.lr;
+    end
+  end
+
+  cur_update_queue #(
+      .data_t(row_item_t),
+      .Depth (Depth)
+  ) u_rows (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (row_push),
+      .in_ready_o (row_room),
+      .in_data_i  (row_in),
+      .out_valid_o(row_valid),
+      .out_ready_i(row_pop),
+      .out_data_o (row_head)
+  );
+
+  cur_update_queue #(
+      .data_t(pend_t),
+      .Depth (Depth)
+  ) u_pending (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (issue_valid && adagrad),
+      .in_ready_o (pend_room),
+      .in_data_i  (pend_in),
+      .out_valid_o(pend_valid),
+      .out_ready_i(pend_pop),
+      .out_data_o (pend_head)
+  );
+
+  cur_fifo #(
+      .data_t(state_rd_t),
+      .Depth (Depth)
+  ) u_state_reads (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (issue_valid && adagrad),
+      .in_ready_o (state_rd_room),
+      .in_data_i  (state_rd_in),
+      .out_valid_o(state_rd_valid),
+      .out_ready_i(state_rd_pop),
+      .out_data_o (state_rd_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  logic  sum_req_valid;
+  logic  sum_req_ready;
+  sreq_t sum_req;
+
+  cur_fifo #(
+      .data_t(sreq_t),
+      .Depth (Depth)
+  ) u_sum_reqs (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (issue_valid && issue_sum),
+      .in_ready_o (sreq_room),
+      .in_data_i  (sreq_in),
+      .out_valid_o(sum_req_valid),
+      .out_ready_i(sreq_pop),
+      .out_data_o (sum_req),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Requests taken by the ordered sum, in result order
+  logic                sum_order_valid;
+  logic  [HandleW-1:0] sum_order_head;
+  logic                sum_res_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  sres_t               sum_res;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                sum_res_take;
+
+  assign sreq_pop = sum_req_valid && (halt_q || sum_req_ready);
+
+  cur_fifo #(
+      .data_t(logic [HandleW-1:0]),
+      .Depth (Depth)
+  ) u_sum_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (sum_req_valid && sum_req_ready && !halt_q),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .in_ready_o (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data_i  (owner_handle_q[sum_req.entry]),
+      .out_valid_o(sum_order_valid),
+      .out_ready_i(sum_res_take),
+      .out_data_o (sum_order_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Keep S per bag, or queue it per position for weighted sum
+  logic           psum_valid;
+  logic [FpW-1:0] psum_head;
+  logic           psum_pop;
+
+  assign sum_res_take = sum_res_valid;
+
+  cur_fifo #(
+      .data_t(logic [FpW-1:0]),
+      .Depth (Depth)
+  ) u_position_sums (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (sum_res_take && weighted),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .in_ready_o (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data_i  (sum_res.sum),
+      .out_valid_o(psum_valid),
+      .out_ready_i(psum_pop),
+      .out_data_o (psum_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bag_sum_asked_q <= '0;
+      bag_sum_valid_q <= '0;
+    end else begin
+      if (new_valid) begin
+        bag_sum_asked_q[new_handle] <= 1'b0;
+        bag_sum_valid_q[new_handle] <= 1'b0;
+      end
+      if (issue_valid && issue_sum && !weighted) begin
+        bag_sum_asked_q[issue_claim.handle] <= 1'b1;
+      end
+      if (sum_res_take && !weighted) begin
+        bag_sum_valid_q[sum_order_head] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sum_res_take && !weighted) begin
+      bag_sum_q[sum_order_head] <= sum_res.sum;
+    end
+  end
+
+  // Capture state words from their beats
+  logic                     state_beat;
+  state_val_t               state_val_in;
+  logic                     state_val_valid;
+  state_val_t               state_val_head;
+  logic                     state_val_pop;
+  logic       [CreditW-1:0] state_issued_q;
+  logic                     state_rd_fire;
+
+  assign state_val_in.value = beat_data_i[{beat_i.offset, 3'b000}+:FpW];
+  assign state_val_in.err   = (beat_i.status == StatusReadError);
+
+  cur_fifo #(
+      .data_t(state_val_t),
+      .Depth (Depth)
+  ) u_state_values (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (state_beat),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .in_ready_o (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data_i  (state_val_in),
+      .out_valid_o(state_val_valid),
+      .out_ready_i(state_val_pop),
+      .out_data_o (state_val_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Start the rate chain once the state word and S are in; the row and state queues must have room
+  // for every operation in the chain, because its output cannot stall
+  logic     [CreditW-1:0] row_credit_q;
+  logic     [CreditW-1:0] wstate_credit_q;
+  logic                   sum_ready;
+  logic     [    FpW-1:0] sum_value;
+  logic                   pend_go;
+  logic                   pend_flush;
+  logic                   drain_pend;
+  rate_in_t               rate_in;
+  logic                   wstate_pop;
+
+  assign sum_ready = weighted ? psum_valid : bag_sum_valid_q[pend_head.handle];
+  assign sum_value = weighted ? psum_head : bag_sum_q[pend_head.handle];
+  assign pend_go    = pend_valid && !halt_q && state_val_valid && !state_val_head.err && sum_ready &&
+      (row_credit_q < CreditW'(Depth)) && (wstate_credit_q < CreditW'(Depth)) && shadow_room;
+  // After a halt an update whose state read never issued leaves at once, and one whose read
+  // did issue waits for its beat, so that every read is collected
+  assign pend_flush = pend_valid && halt_q && drain_pend &&
+      ((state_issued_q == '0) || state_val_valid);
+  assign pend_pop = pend_go || pend_flush;
+  assign state_val_pop = (pend_go || pend_flush) && (state_issued_q != '0);
+  assign psum_pop = (pend_go && weighted) || (halt_q && psum_valid);
+  assign rate_in_valid = pend_go;
+  assign issue_pop = adagrad ? pend_pop : row_pop;
+
+  assign rate_in.entry = pend_head.entry;
+  assign rate_in.sum = sum_value;
+  assign rate_in.state = state_val_head.value;
+  assign rate_in.lr = desc.lr;
+  assign rate_in.eps = desc.eps;
+  assign rate_in.dim = desc.dim;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_issued_q  <= '0;
+      row_credit_q    <= '0;
+      wstate_credit_q <= '0;
+    end else begin
+      state_issued_q  <= state_issued_q + CreditW'(state_rd_fire) - CreditW'(state_val_pop);
+      row_credit_q    <= row_credit_q + CreditW'(rate_in_valid) - CreditW'(adagrad && row_pop);
+      wstate_credit_q <= wstate_credit_q + CreditW'(rate_in_valid) - CreditW'(wstate_pop);
+    end
+  end
+
+  cur_update_rate u_rate (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rate_in_valid),
+      .in_i       (rate_in),
+      .out_valid_o(rate_out_valid),
+      .out_o      (rate_out)
+  );
+
+  cur_update_queue #(
+      .data_t(pend_t),
+      .Depth (Depth)
+  ) u_shadow (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rate_in_valid),
+      .in_ready_o (shadow_room),
+      .in_data_i  (pend_head),
+      .out_valid_o(shadow_valid),
+      .out_ready_i(rate_out_valid),
+      .out_data_o (shadow_head)
+  );
+
+  // State writes after the rate chain
+  logic      wstate_valid;
+  state_wr_t wstate_in;
+  state_wr_t wstate_head;
+  logic      wstate_room;
+
+  assign wstate_in.entry = rate_out.entry;
+  assign wstate_in.addr  = shadow_head.state_addr;
+  assign wstate_in.value = rate_out.state;
+
+  cur_update_queue #(
+      .data_t(state_wr_t),
+      .Depth (Depth)
+  ) u_state_writes (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rate_out_valid),
+      .in_ready_o (wstate_room),
+      .in_data_i  (wstate_in),
+      .out_valid_o(wstate_valid),
+      .out_ready_i(wstate_pop),
+      .out_data_o (wstate_head)
+  );
+
+  // Gradient rows
+  logic                   grad_rd_valid;
+  logic                   grad_rd_ready;
+  rd_t                    grad_rd;
+  logic                   grad_beat_valid;
+  logic                   grad_beat_ready;
+  logic                   row_line_valid;
+  logic                   row_line_ready;
+  gline_t                 row_line;
+  logic                   row_gline_valid;
+  logic   [LineDataW-1:0] row_gline_data;
+  logic                   sum_line_valid;
+  logic                   sum_line_ready;
+  gline_t                 sum_line;
+  logic                   sum_gline_valid;
+  logic   [LineDataW-1:0] sum_gline_data;
+
+  cur_update_grad #(
+      .Cfg(Cfg)
+  ) u_grad (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .job_table_i      (job_table_i),
+      .load_valid_i     (load_valid),
+      .load_ready_o     (load_ready),
+      .load_i           (load),
+      .ready_valid_o    (gready_valid),
+      .ready_ready_i    (gready_ready),
+      .ready_o          (gready),
+      .free_valid_i     (free_valid),
+      .free_slot_i      (free_slot),
+      .rd_valid_o       (grad_rd_valid),
+      .rd_ready_i       (grad_rd_ready),
+      .rd_o             (grad_rd),
+      .beat_valid_i     (grad_beat_valid),
+      .beat_ready_o     (grad_beat_ready),
+      .beat_i           (beat_i),
+      .beat_data_i      (beat_data_i),
+      .row_line_valid_i (row_line_valid),
+      .row_line_ready_o (row_line_ready),
+      .row_line_i       (row_line),
+      .row_gline_valid_o(row_gline_valid),
+      .row_gline_data_o (row_gline_data),
+      .sum_line_valid_i (sum_line_valid),
+      .sum_line_ready_o (sum_line_ready),
+      .sum_line_i       (sum_line),
+      .sum_gline_valid_o(sum_gline_valid),
+      .sum_gline_data_o (sum_gline_data)
+  );
+
+  // Ordered sum of squares
+  cur_update_sum #(
+      .Cfg(Cfg)
+  ) u_sum (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .job_table_i  (job_table_i),
+      .req_valid_i  (sum_req_valid && !halt_q),
+      .req_ready_o  (sum_req_ready),
+      .req_i        (sum_req),
+      .res_valid_o  (sum_res_valid),
+      .res_ready_i  (1'b1),
+      .res_o        (sum_res),
+      .line_valid_o (sum_line_valid),
+      .line_ready_i (sum_line_ready),
+      .line_o       (sum_line),
+      .gline_valid_i(sum_gline_valid),
+      .gline_data_i (sum_gline_data)
+  );
+
+  // Row path
+  logic   ctx_valid;
+  logic   ctx_ready;
+  rctx_t  ctx;
+  logic   row_beat_valid;
+  logic   row_beat_ready;
+  logic   row_wcmd_valid;
+  logic   row_wcmd_ready;
+  wcmd_t  row_wcmd;
+  logic   row_wdata_valid;
+  logic   row_wdata_ready;
+  wdata_t row_wdata;
+  logic   rdone_valid;
+  rdone_t rdone;
+
+  cur_update_row #(
+      .Cfg(Cfg)
+  ) u_row (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ctx_valid_i  (ctx_valid),
+      .ctx_ready_o  (ctx_ready),
+      .ctx_i        (ctx),
+      .beat_valid_i (row_beat_valid),
+      .beat_ready_o (row_beat_ready),
+      .beat_i       (beat_i),
+      .beat_data_i  (beat_data_i),
+      .line_valid_o (row_line_valid),
+      .line_ready_i (row_line_ready),
+      .line_o       (row_line),
+      .gline_valid_i(row_gline_valid),
+      .gline_data_i (row_gline_data),
+      .wcmd_valid_o (row_wcmd_valid),
+      .wcmd_ready_i (row_wcmd_ready),
+      .wcmd_o       (row_wcmd),
+      .wdata_valid_o(row_wdata_valid),
+      .wdata_ready_i(row_wdata_ready),
+      .wdata_o      (row_wdata),
+      .done_valid_o (rdone_valid),
+      .done_o       (rdone)
+  );
+
+  assign used_valid  = rdone_valid;
+  assign used_handle = owner_handle_q[rdone.entry];
+
+  // Split row reads at the 4 KB page end
+  logic [WrBytesW-1:0] row_bytes_all;
+  logic [  PageBits:0] end_byte;
+  logic                page_cross;
+  logic [BeatBits-1:0] first_beat;
+  logic [BeatBits-1:0] end_beat;
+  logic                piece_q;
+  rd_t                 row_rd;
+  rd_t                 state_rd;
+
+  assign row_bytes_all = desc.table_bf16 ? WrBytesW'({desc.dim, 1'b0}) : WrBytesW'({desc.dim, 2'b00});
+  assign end_byte = {1'b0, row_head.addr[PageBits-1:0]} + (PageBits + 1)'(row_bytes_all - 1'b1);
+  assign page_cross = end_byte[PageBits];
+  assign first_beat = row_head.addr[PageBits-1:BeatBits];
+  assign end_beat = end_byte[PageBits-1:BeatBits];
+
+  always_comb begin
+    row_rd            = '0;
+    row_rd.kind       = RdRow;
+    row_rd.slot       = UpdRdRow;
+    row_rd.win        = row_head.entry;
+    row_rd.job        = job;
+    row_rd.bag        = owner_bag_q[row_head.entry];
+    row_rd.status     = StatusOk;
+    row_rd.upd        = 1'b1;
+    row_rd.row_first  = !piece_q;
+    row_rd.row_last   = piece_q || !page_cross;
+    row_rd.chunk_last = row_rd.row_last;
+    if (!piece_q) begin
+      row_rd.addr   = {row_head.addr[AddrW-1:BeatBits], {BeatBits{1'b0}}};
+      row_rd.offset = row_head.addr[BeatBits-1:0];
+      row_rd.len    = page_cross ? {2'b00, ~first_beat} : {2'b00, end_beat - first_beat};
+    end else begin
+      row_rd.addr = {row_head.addr[AddrW-1:PageBits] + 1'b1, {PageBits{1'b0}}};
+      row_rd.len  = {2'b00, end_beat};
+    end
+
+    state_rd            = '0;
+    state_rd.kind       = RdRow;
+    state_rd.slot       = UpdRdState;
+    state_rd.win        = state_rd_head.entry;
+    state_rd.job        = job;
+    state_rd.bag        = owner_bag_q[state_rd_head.entry];
+    state_rd.status     = StatusOk;
+    state_rd.upd        = 1'b1;
+    state_rd.row_first  = 1'b1;
+    state_rd.row_last   = 1'b1;
+    state_rd.chunk_last = 1'b1;
+    state_rd.addr       = {state_rd_head.addr[AddrW-1:BeatBits], {BeatBits{1'b0}}};
+    state_rd.offset     = state_rd_head.addr[BeatBits-1:0];
+  end
+
+  assign ctx.entry = row_head.entry;
+  assign ctx.addr  = row_head.addr;
+  assign ctx.bf16  = desc.table_bf16;
+  assign ctx.dim   = desc.dim;
+  assign ctx.slot  = row_head.slot;
+  assign ctx.scale = row_head.scale;
+  assign ctx.rate  = row_head.rate;
+
+  // Merge gradient, row and state reads. After a halt only gradient reads and the second piece
+  // of a split row still issue, because the gradient unit and the row path wait for them.
+  localparam int unsigned SrcGrad = 0;
+  localparam int unsigned SrcRow = 1;
+  localparam int unsigned SrcState = 2;
+
+  logic       rd_valid_q;
+  logic       rd_load;
+  logic [2:0] rd_request;
+  logic [2:0] rd_grant;
+  logic       drain_row;
+
+  assign rd_request[SrcGrad]  = grad_rd_valid;
+  assign rd_request[SrcRow]   = row_valid && (piece_q || (!halt_q && ctx_ready));
+  assign rd_request[SrcState] = state_rd_valid && !halt_q;
+  assign rd_load              = (!rd_valid_q || rd_ready_i) && (rd_request != '0);
+
+  cur_rr_arb #(
+      .N(3)
+  ) u_rd_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (rd_request),
+      .advance_i(rd_load),
+      .grant_o  (rd_grant),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .index_o  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign grad_rd_ready = rd_load && rd_grant[SrcGrad];
+  assign ctx_valid = rd_load && rd_grant[SrcRow] && !piece_q;
+  assign row_pop       = (rd_load && rd_grant[SrcRow] && (piece_q || !page_cross)) ||
+      (row_valid && halt_q && !piece_q && drain_row);
+  assign state_rd_fire = rd_load && rd_grant[SrcState];
+  assign state_rd_pop = state_rd_fire || (state_rd_valid && halt_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+      piece_q    <= 1'b0;
+    end else begin
+      if (rd_load) begin
+        rd_valid_q <= 1'b1;
+      end else if (rd_ready_i) begin
+        rd_valid_q <= 1'b0;
+      end
+      if (rd_load && rd_grant[SrcRow]) begin
+        piece_q <= !piece_q && page_cross;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_load) begin
+      rd_o <= rd_grant[SrcGrad] ? grad_rd : (rd_grant[SrcRow] ? row_rd : state_rd);
+    end
+  end
+
+  assign rd_valid_o = rd_valid_q;
+
+  // Rows read and not yet finished by the row path
+  logic [RowsW-1:0] rows_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rows_q <= '0;
+    end else begin
+      rows_q <= rows_q + RowsW'(ctx_valid) - RowsW'(rdone_valid);
+    end
+  end
+
+  // Send each beat to its reader
+  assign grad_beat_valid = beat_valid_i && (beat_i.slot == UpdRdGrad);
+  assign row_beat_valid = beat_valid_i && (beat_i.slot == UpdRdRow);
+  assign state_beat = beat_valid_i && (beat_i.slot == UpdRdState);
+  assign beat_ready_o    = (beat_i.slot == UpdRdGrad) ? grad_beat_ready :
+      ((beat_i.slot == UpdRdRow) ? row_beat_ready : 1'b1);
+
+  // Merge row and state writes. A command is followed by all of its data before the data of the
+  // next, and a small queue keeps the owners of the commands in flight in order.
+  logic              cmd_lock_q;
+  logic              cmd_state_q;
+  logic              cmd_prefer_q;
+  logic              cmd_state;
+  logic              order_room;
+  logic              order_push;
+  worder_t           order_in;
+  logic              order_valid;
+  worder_t           order_head;
+  logic              order_pop;
+  logic              sdata_valid;
+  logic    [FpW+5:0] sdata_head;
+  logic              drain_swallow;
+  logic              drain_wstate;
+  logic              wcmd_fire;
+  logic              swallow;
+
+  assign cmd_state = cmd_lock_q ? cmd_state_q : (wstate_valid && (!row_wcmd_valid || cmd_prefer_q));
+  assign wcmd_valid_o = order_room && (cmd_lock_q || !halt_q) &&
+      (cmd_state ? wstate_valid : row_wcmd_valid);
+  assign wcmd_fire = wcmd_valid_o && wcmd_ready_i;
+  assign swallow = halt_q && !cmd_lock_q && row_wcmd_valid && order_room && drain_swallow;
+
+  always_comb begin
+    wcmd_o = row_wcmd;
+    if (cmd_state) begin
+      wcmd_o.addr  = wstate_head.addr;
+      wcmd_o.bytes = WrBytesW'(4);
+      wcmd_o.tag   = {WrTagState, wstate_head.entry};
+    end
+  end
+
+  assign row_wcmd_ready = (wcmd_fire && !cmd_state) || swallow;
+  assign wstate_pop     = (wcmd_fire && cmd_state) ||
+      (halt_q && !cmd_lock_q && wstate_valid && drain_wstate);
+  assign order_push = wcmd_fire || swallow;
+  assign order_in.state = wcmd_fire && cmd_state;
+  assign order_in.drop = swallow;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_lock_q   <= 1'b0;
+      cmd_state_q  <= 1'b0;
+      cmd_prefer_q <= 1'b0;
+    end else begin
+      cmd_lock_q  <= wcmd_valid_o && !wcmd_ready_i;
+      cmd_state_q <= cmd_state;
+      if (wcmd_fire) begin
+        cmd_prefer_q <= !cmd_state;
+      end
+    end
+  end
+
+  cur_fifo #(
+      .data_t(worder_t),
+      .Depth (4)
+  ) u_write_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (order_push),
+      .in_ready_o (order_room),
+      .in_data_i  (order_in),
+      .out_valid_o(order_valid),
+      .out_ready_i(order_pop),
+      .out_data_o (order_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  cur_fifo #(
+      .data_t(logic [FpW+5:0]),
+      .Depth (4)
+  ) u_state_data (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (wcmd_fire && cmd_state),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .in_ready_o (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data_i  ({wstate_head.value, wstate_head.addr[BeatBits-1:0]}),
+      .out_valid_o(sdata_valid),
+      .out_ready_i(order_pop && order_head.state),
+      .out_data_o (sdata_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Data of the oldest command; swallowed rows are taken and dropped
+  always_comb begin
+    wdata_valid_o   = 1'b0;
+    wdata_o.data    = row_wdata.data;
+    wdata_o.last    = row_wdata.last;
+    row_wdata_ready = 1'b0;
+    order_pop       = 1'b0;
+    if (order_valid && order_head.state) begin
+      wdata_valid_o = sdata_valid;
+      wdata_o.data  = RowDataW'(sdata_head[FpW+5:6]) << {sdata_head[5:0], 3'b000};
+      wdata_o.last  = 1'b1;
+      order_pop     = sdata_valid && wdata_ready_i;
+    end else if (order_valid && !order_head.drop) begin
+      wdata_valid_o   = row_wdata_valid;
+      row_wdata_ready = wdata_ready_i;
+      order_pop       = row_wdata_valid && wdata_ready_i && row_wdata.last;
+    end else if (order_valid) begin
+      row_wdata_ready = 1'b1;
+      order_pop       = row_wdata_valid && row_wdata.last;
+    end
+  end
+
+  // Wait for the row and state write responses of every issued update
+  logic [Entries-1:0] wait_row_q;
+  logic [Entries-1:0] wait_state_q;
+  logic [   HazW-1:0] resp_entry;
+  logic               resp_state;
+  logic               resp_release;
+  logic               drain_any;
+  logic               drain_release;
+  logic [   HazW-1:0] drain_entry;
+  logic               drain_clear_row;
+  logic               drain_clear_state;
+
+  assign resp_entry = wresp_i.tag[HazW-1:0];
+  assign resp_state = (wresp_i.tag[WrTagW-1:HazW] == WrTagState);
+  assign resp_release = wresp_valid_i &&
+      (resp_state ? !wait_row_q[resp_entry] : !wait_state_q[resp_entry]);
+
+  // After a halt, retire one waiting item a cycle in a cycle without a write response, so that
+  // at most one entry is released a cycle
+  always_comb begin
+    drain_swallow = 1'b0;
+    drain_wstate  = 1'b0;
+    drain_row     = 1'b0;
+    drain_pend    = 1'b0;
+    drain_claim   = 1'b0;
+    drain_any     = halt_q && !wresp_valid_i;
+    if (drain_any) begin
+      if (!cmd_lock_q && row_wcmd_valid && order_room) drain_swallow = 1'b1;
+      else if (!cmd_lock_q && wstate_valid) drain_wstate = 1'b1;
+      else if (row_valid && !piece_q) drain_row = 1'b1;
+      else if (pend_valid && ((state_issued_q == '0) || state_val_valid)) drain_pend = 1'b1;
+      else drain_claim = 1'b1;
+    end
+  end
+
+  always_comb begin
+    drain_entry       = claim_entry;
+    drain_clear_row   = 1'b0;
+    drain_clear_state = 1'b0;
+    if (swallow) begin
+      drain_entry     = row_wcmd.tag[HazW-1:0];
+      drain_clear_row = 1'b1;
+    end else if (drain_wstate && wstate_pop) begin
+      drain_entry       = wstate_head.entry;
+      drain_clear_state = 1'b1;
+    end else if (drain_row && row_pop) begin
+      drain_entry     = row_head.entry;
+      drain_clear_row = 1'b1;
+    end else if (pend_flush) begin
+      drain_entry       = pend_head.entry;
+      drain_clear_row   = 1'b1;
+      drain_clear_state = 1'b1;
+    end
+  end
+
+  assign drain_release = claim_drop ||
+      ((drain_clear_row || drain_clear_state) &&
+       (drain_clear_row || !wait_row_q[drain_entry]) &&
+       (drain_clear_state || !wait_state_q[drain_entry]));
+
+  assign release_valid = resp_release || drain_release;
+  assign release_entry = resp_release ? resp_entry : drain_entry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_row_q   <= '0;
+      wait_state_q <= '0;
+    end else begin
+      if (issue_valid) begin
+        wait_row_q[issue_entry]   <= 1'b1;
+        wait_state_q[issue_entry] <= adagrad;
+      end
+      if (wresp_valid_i && !resp_state) begin
+        wait_row_q[resp_entry] <= 1'b0;
+      end
+      if (wresp_valid_i && resp_state) begin
+        wait_state_q[resp_entry] <= 1'b0;
+      end
+      if (drain_clear_row) begin
+        wait_row_q[drain_entry] <= 1'b0;
+      end
+      if (drain_clear_state) begin
+        wait_state_q[drain_entry] <= 1'b0;
+      end
+    end
+  end
+
+  // Errors found after the front: resolve the entry to its position first
+  logic            event_state_q;
+  logic            event_row_q;
+  logic            event_write_q;
+  logic [HazW-1:0] event_state_entry_q;
+  logic [HazW-1:0] event_row_entry_q;
+  logic [HazW-1:0] event_write_entry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_state_q       <= 1'b0;
+      event_row_q         <= 1'b0;
+      event_write_q       <= 1'b0;
+      event_state_entry_q <= '0;
+      event_row_entry_q   <= '0;
+      event_write_entry_q <= '0;
+    end else begin
+      event_state_q       <= state_beat && state_val_in.err;
+      event_row_q         <= rdone_valid && rdone.err;
+      event_write_q       <= wresp_valid_i && wresp_i.err;
+      event_state_entry_q <= beat_i.win[HazW-1:0];
+      event_row_entry_q   <= rdone.entry;
+      event_write_entry_q <= resp_entry;
+    end
+  end
+
+  // Keep the earliest failing position in batch order
+  localparam int unsigned Events = 4;
+
+  logic    [Events-1:0]           event_valid;
+  status_e [Events-1:0]           event_status;
+  logic    [Events-1:0][BagW-1:0] event_bag;
+  logic    [Events-1:0][    31:0] event_pos;
+  logic    [Events-1:0]           event_halt;
+  logic                           best_valid;
+  status_e                        best_status;
+  logic    [  BagW-1:0]           best_bag;
+  logic    [      31:0]           best_pos;
+
+  always_comb begin
+    event_valid = {event_write_q, event_row_q, event_state_q, front_stop_valid};
+    event_status = {StatusWriteError, StatusReadError, StatusReadError, front_stop_status};
+    event_bag = {
+      owner_bag_q[event_write_entry_q],
+      owner_bag_q[event_row_entry_q],
+      owner_bag_q[event_state_entry_q],
+      front_stop_bag
+    };
+    event_pos = {
+      owner_pos_q[event_write_entry_q],
+      owner_pos_q[event_row_entry_q],
+      owner_pos_q[event_state_entry_q],
+      front_stop_pos
+    };
+    event_halt = {3'b111, front_stop_halt};
+    best_valid = stop_q;
+    best_status = stop_status_q;
+    best_bag = stop_bag_q;
+    best_pos = stop_pos_q;
+    for (int k = 0; k < Events; k++) begin
+      if (event_valid[k] && (!best_valid || ({event_bag[k], event_pos[k]} < {best_bag, best_pos}))) begin
+        best_valid  = 1'b1;
+        best_status = event_status[k];
+        best_bag    = event_bag[k];
+        best_pos    = event_pos[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_q        <= 1'b0;
+      stop_status_q <= StatusOk;
+      stop_bag_q    <= '0;
+      stop_pos_q    <= '0;
+      halt_q        <= 1'b0;
+    end else if (complete) begin
+      stop_q <= 1'b0;
+      halt_q <= 1'b0;
+    end else begin
+      stop_q        <= best_valid;
+      stop_status_q <= best_status;
+      stop_bag_q    <= best_bag;
+      stop_pos_q    <= best_pos;
+      halt_q        <= halt_q || ((event_valid & event_halt) != '0);
+    end
+  end
+
+  // Complete the job once every read and write has come back
+  logic done_valid_q;
+  logic use_end;
+  logic drained;
+
+  assign drained = end_seen && table_idle && !claim_valid && (pipe_valid_q == '0) && !row_valid &&
+      !pend_valid && !state_rd_valid && !sum_req_valid && !sum_order_valid && !psum_valid &&
+      !state_val_valid && !shadow_valid && !wstate_valid && !order_valid && !cmd_lock_q &&
+      (rows_q == '0) && (row_credit_q == '0) && (wstate_credit_q == '0) && !rd_valid_q &&
+      (wait_row_q == '0) && (wait_state_q == '0) && !event_state_q && !event_row_q &&
+      !event_write_q && !front_stop_valid;
+  assign finish = drained && !done_valid_q;
+  assign complete = finish && quiet;
+  assign use_end  = !stop_q || ((end_status != StatusOk) && ({end_bag, 32'd0} < {stop_bag_q, stop_pos_q}));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+      done_o       <= '0;
+    end else begin
+      if (done_valid_q && done_ready_i) begin
+        done_valid_q <= 1'b0;
+      end
+      if (complete) begin
+        done_valid_q     <= 1'b1;
+        done_o.job       <= job;
+        done_o.zeroed    <= zeroed;
+        done_o.status    <= use_end ? end_status : stop_status_q;
+        done_o.bags      <= use_end ? end_bag : stop_bag_q;
+        done_o.error_bag <= use_end ? ((end_status == StatusOk) ? '0 : end_bag) : stop_bag_q;
+        done_o.error_pos <= use_end ? '0 : stop_pos_q;
+      end
+    end
+  end
+
+  assign done_valid_o = done_valid_q;
+
+`ifndef SYNTHESIS
+  // Handshakes hold while stalled
+  a_rd_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_valid_o && !rd_ready_i |=> rd_valid_o && $stable(
+      rd_o
+  ));
+
+  a_wcmd_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wcmd_valid_o && !wcmd_ready_i |=> wcmd_valid_o && $stable(
+      wcmd_o
+  ));
+
+  a_wdata_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wdata_valid_o && !wdata_ready_i |=> wdata_valid_o && $stable(
+      wdata_o
+  ));
+
+  a_done_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_valid_o && !done_ready_i |=> done_valid_o && $stable(
+      done_o
+  ));
+
+  a_bwd_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bwd_valid_i && !bwd_ready_o |=> bwd_valid_i && $stable(
+      bwd_i
+  ));
+
+  // At most one read-modify-write per entry
+  a_one_update :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_valid |-> !wait_row_q[issue_entry] && !wait_state_q[issue_entry]);
+
+  a_resp_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wresp_valid_i |-> (resp_state ? wait_state_q[resp_entry] : wait_row_q[resp_entry]));
+
+  // Claims of one entry follow batch order, and an entry is released once per claim
+  logic [Entries-1:0]            owned_q;
+  logic [Entries-1:0]            seen_q;
+  logic [Entries-1:0][BagW+31:0] last_key_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owned_q <= '0;
+      seen_q  <= '0;
+    end else begin
+      if (release_valid) begin
+        owned_q[release_entry] <= 1'b0;
+      end
+      if (claim_valid && claim_ready) begin
+        owned_q[claim_entry]    <= 1'b1;
+        seen_q[claim_entry]     <= !complete;
+        last_key_q[claim_entry] <= {claim.bag, claim.pos};
+      end
+      if (complete) begin
+        seen_q <= '0;
+      end
+    end
+  end
+
+  a_claim_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      claim_valid && claim_ready |-> !owned_q[claim_entry]);
+
+  a_claim_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      claim_valid && claim_ready && seen_q[claim_entry]
+      |-> ({claim.bag, claim.pos} > last_key_q[claim_entry]));
+
+  a_release_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_valid |-> owned_q[release_entry]);
+
+  a_release_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(resp_release && drain_release));
+
+  // Nothing new issues after a read or write error
+  a_halt_claims :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) halt_q |-> !claim_take);
+
+  a_halt_reads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      halt_q && rd_load |-> rd_grant[SrcGrad] || (rd_grant[SrcRow] && piece_q));
+
+  a_halt_writes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) halt_q && wcmd_valid_o |-> cmd_lock_q);
+
+  a_halt_loads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) halt_q |-> !new_valid);
+
+  // Queues never overflow, because the credits cover them
+  a_pending_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid && adagrad |-> pend_room && state_rd_room && sreq_room);
+
+  a_rows_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) row_push |-> row_room);
+
+  a_state_writes_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rate_out_valid |-> wstate_room && shadow_valid);
+`endif
+
+endmodule
