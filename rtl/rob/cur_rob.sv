@@ -20,7 +20,9 @@ module cur_rob #(
     output logic           [     Cfg.reducers-1:0] beat_valid_o,
     input  logic           [     Cfg.reducers-1:0] beat_ready_i,
     output cur_pkg::beat_t                         beat_o,
-    output logic           [cur_pkg::RowDataW-1:0] beat_data_o
+    output logic           [cur_pkg::RowDataW-1:0] beat_data_o,
+    output logic                                   upd_beat_valid_o,
+    input  logic                                   upd_beat_ready_i
 );
 
   import cur_pkg::*;
@@ -35,7 +37,6 @@ module cur_rob #(
   localparam int unsigned BankAddrW = SlotAddrW - 1;
   localparam int unsigned FreeW = SlotAddrW + 1;
   localparam int unsigned BurstW = 6;
-  localparam int unsigned JobIdxW = (Cfg.jobs > 1) ? $clog2(Cfg.jobs) : 1;
   localparam int unsigned RowBytesW = DimW + 3;
   // Beat of an INT8 or INT4 row that holds its scale: at most (63 + 1,024) / 64
   localparam int unsigned TailW = 5;
@@ -44,6 +45,7 @@ module cur_rob #(
   localparam int unsigned HoldDepth = 2;
   localparam logic [2:0] AxiSize64 = 3'd6;
   localparam logic [3:0] AxiCacheNormal = 4'b0011;
+  localparam bit UpdPort = (Port == 0);
 
   // Delivery fields of one read table entry
   typedef struct packed {
@@ -61,12 +63,14 @@ module cur_rob #(
     logic [InChunkW-1:0] pos;
     status_e             status;
     logic [FpW-1:0]      weight;
+    logic                upd;         // update unit read
     logic                quant;       // INT8 or INT4 row
     logic [TailW-1:0]    tail_first;  // row beat holding the first byte of the scale
     logic                tail_two;    // scale and bias straddle two beats
   } meta_t;
 
   typedef struct packed {
+    logic                upd;
     logic [RedW-1:0]     reducer;
     beat_t               beat;
     logic [RowDataW-1:0] data;
@@ -74,9 +78,20 @@ module cur_rob #(
 
   localparam int unsigned MetaW = $bits(meta_t);
 
+  // Select a job's descriptor without indexing past the table
+  function automatic desc_t job_desc(job_t [Cfg.jobs-1:0] jobs, logic [JobW-1:0] job);
+    desc_t desc;
+    desc = '0;
+    for (int j = 0; j < Cfg.jobs; j++) begin
+      if (job == JobW'(j)) desc = jobs[j].desc;
+    end
+    return desc;
+  endfunction
+
   // Allocate table entries and beats
   logic                 accept;
   logic                 is_row;
+  logic                 is_upd;
   logic [    FreeW-1:0] need;
   logic [    UsedW-1:0] used_q;
   logic [    FreeW-1:0] beats_free_q;
@@ -89,6 +104,7 @@ module cur_rob #(
   logic [    FreeW-1:0] release_beats;
 
   assign is_row = (rd_i.kind == RdRow);
+  assign is_upd = UpdPort && rd_i.upd;
   assign need = FreeW'(rd_i.len[BurstW-1:0]) + FreeW'(1);
   assign rd_ready_o = (used_q != UsedW'(Reads)) &&
       (!is_row || ((beats_free_q >= need) && ar_in_ready));
@@ -119,13 +135,17 @@ module cur_rob #(
   end
 
   // Locate the scale and bias of an INT8 or INT4 row
-  logic [          2:0] rd_fmt;
-  logic [     DimW-1:0] rd_dim;
-  logic [RowBytesW-1:0] rd_data_bytes;
-  logic [RowBytesW-1:0] rd_tail_start;
+  /* verilator lint_off UNUSEDSIGNAL */
+  desc_t                 rd_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  [          2:0] rd_fmt;
+  logic  [     DimW-1:0] rd_dim;
+  logic  [RowBytesW-1:0] rd_data_bytes;
+  logic  [RowBytesW-1:0] rd_tail_start;
 
-  assign rd_fmt = job_table_i[JobIdxW'(rd_i.job)].desc.row_fmt;
-  assign rd_dim = job_table_i[JobIdxW'(rd_i.job)].desc.dim;
+  assign rd_desc = job_desc(job_table_i, rd_i.job);
+  assign rd_fmt = rd_desc.row_fmt;
+  assign rd_dim = rd_desc.dim;
   assign rd_data_bytes = (rd_fmt == RowInt8) ? RowBytesW'(rd_dim) :
       ((RowBytesW'(rd_dim) + 1'b1) >> 1);
   assign rd_tail_start = RowBytesW'(rd_i.offset) + rd_data_bytes;
@@ -148,7 +168,8 @@ module cur_rob #(
     rd_meta.pos        = rd_i.pos;
     rd_meta.status     = rd_i.status;
     rd_meta.weight     = rd_i.weight;
-    rd_meta.quant      = is_row && (rd_fmt inside {RowInt8, RowInt4});
+    rd_meta.upd        = is_upd;
+    rd_meta.quant      = is_row && !is_upd && (rd_fmt inside {RowInt8, RowInt4});
     rd_meta.tail_first = TailW'(rd_tail_start >> 6);
     rd_meta.tail_two   = rd_tail_start[5:0] > 6'd60;
   end
@@ -380,6 +401,7 @@ module cur_rob #(
   logic  [$clog2(OutDepth+1)-1:0] out_count;
   logic                           d1_valid_q;
   logic                           d1_read_q;
+  logic                           d1_upd_q;
   logic                           d1_bank_q;
   logic  [              RedW-1:0] d1_reducer_q;
   beat_t                          d1_beat_q;
@@ -480,13 +502,14 @@ module cur_rob #(
   always_ff @(posedge clk_i) begin
     if (issue) begin
       d1_read_q    <= head_row;
+      d1_upd_q     <= meta_head.upd;
       d1_bank_q    <= read_slot[0];
       d1_reducer_q <= meta_head.reducer;
       d1_beat_q    <= d0_beat;
     end
   end
 
-  // Queue delivered beats and route them by reducer
+  // Queue delivered beats and route them by reducer, or to the update unit
   out_t d1_out;
   out_t out_head;
   logic out_valid;
@@ -494,6 +517,7 @@ module cur_rob #(
   logic out_in_ready;
 
   always_comb begin
+    d1_out.upd     = d1_upd_q;
     d1_out.reducer = d1_reducer_q;
     d1_out.beat    = d1_beat_q;
     d1_out.data    = d1_read_q ? bank_rdata[d1_bank_q] : '0;
@@ -514,14 +538,17 @@ module cur_rob #(
       .count_o    (out_count)
   );
 
-  assign out_pop     = out_valid && beat_ready_i[out_head.reducer[RedSelW-1:0]];
-  assign beat_o      = out_head.beat;
+  assign out_pop = out_valid &&
+      (out_head.upd ? upd_beat_ready_i : beat_ready_i[out_head.reducer[RedSelW-1:0]]);
+  assign beat_o = out_head.beat;
   assign beat_data_o = out_head.data;
 
   always_comb begin
     beat_valid_o = '0;
-    beat_valid_o[out_head.reducer[RedSelW-1:0]] = out_valid;
+    beat_valid_o[out_head.reducer[RedSelW-1:0]] = out_valid && !out_head.upd;
   end
+
+  assign upd_beat_valid_o = out_valid && out_head.upd;
 
 `ifndef SYNTHESIS
   // Reference state for the checks below
@@ -560,9 +587,14 @@ module cur_rob #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_valid_i && (rd_i.kind == RdRow) |-> rd_i.len < 8'd64);
 
+  if (!UpdPort) begin : g_no_upd
+    a_rd_no_upd :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> !rd_i.upd);
+  end
+
   a_rd_reducer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_valid_i |-> (32'(rd_i.reducer) < Cfg.reducers) &&
+      rd_valid_i && !rd_i.upd |-> (32'(rd_i.reducer) < Cfg.reducers) &&
       ((Cfg.reducers >= Cfg.ports) ? (32'(rd_i.reducer) % Cfg.ports == Port)
                                    : (Port % Cfg.reducers == 32'(rd_i.reducer))));
 
@@ -643,6 +675,8 @@ module cur_rob #(
       beat_data_o
   ) && $stable(
       beat_valid_o
+  ) && $stable(
+      upd_beat_valid_o
   ));
 `endif
 
