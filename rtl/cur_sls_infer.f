@@ -18,6 +18,7 @@ rtl/idx/cur_idx_burst.sv
 rtl/idx/cur_idx_freelist.sv
 rtl/idx/cur_idx_chunks.sv
 rtl/idx/cur_idx_sched.sv
+rtl/idx/cur_idx_bwd.sv
 rtl/idx/cur_idx.sv
 rtl/split/cur_split_grant.sv
 rtl/split/cur_split.sv

@@ -39,7 +39,10 @@ module cur_idx #(
     input  cur_pkg::grant_t                         grant_i,
     output logic                [    Cfg.ports-1:0] quad_valid_o,
     input  logic                [    Cfg.ports-1:0] quad_ready_i,
-    output cur_pkg::quad_t      [    Cfg.ports-1:0] quad_o
+    output cur_pkg::quad_t      [    Cfg.ports-1:0] quad_o,
+    output logic                                    bwd_valid_o,
+    input  logic                                    bwd_ready_i,
+    output cur_pkg::bwd_t                           bwd_o
 );
 
   import cur_pkg::*;
@@ -82,7 +85,36 @@ module cur_idx #(
       .r_o              (r)
   );
 
+  // Share the index and weight streams between the forward fetch and the backward walk
+  logic    [1:0] fetch_ar_valid;
+  logic    [1:0] fetch_ar_ready;
+  idx_ax_t [1:0] fetch_ar;
+  logic    [1:0] fetch_r_valid;
+  logic    [1:0] bwd_ar_valid;
+  idx_ax_t [1:0] bwd_ar;
+  logic    [1:0] bwd_busy;
+  // Read by the backward walk of the training variant only
+  // verilator lint_off UNUSEDSIGNAL
+  logic    [1:0] bwd_ar_ready;
+  logic    [1:0] bwd_r_valid;
+  logic          bwd_bag_valid;
+  // verilator lint_on UNUSEDSIGNAL
+
+  for (genvar s = 0; s < 2; s++) begin : g_share
+    assign ar_valid[s+1]     = fetch_ar_valid[s] || bwd_ar_valid[s];
+    assign ar[s+1]           = bwd_ar_valid[s] ? bwd_ar[s] : fetch_ar[s];
+    assign fetch_ar_ready[s] = ar_ready[s+1] && !bwd_ar_valid[s];
+    assign bwd_ar_ready[s]   = ar_ready[s+1];
+    assign fetch_r_valid[s]  = r_valid[s+1] && !bwd_busy[s];
+    assign bwd_r_valid[s]    = r_valid[s+1] && bwd_busy[s];
+  end
+
   // Turn offsets into bag lengths
+  logic offs_bag_valid;
+  logic offs_bag_ready;
+  bag_t offs_bag;
+  logic bwd_bag_ready;
+
   cur_idx_offs #(
       .Cfg(Cfg)
   ) u_offs (
@@ -98,10 +130,54 @@ module cur_idx #(
       .ar_o             (ar[0]),
       .r_valid_i        (r_valid[0]),
       .r_i              (r),
-      .bag_valid_o      (bag_valid_o),
-      .bag_ready_i      (bag_ready_i),
-      .bag_o            (bag_o)
+      .bag_valid_o      (offs_bag_valid),
+      .bag_ready_i      (offs_bag_ready),
+      .bag_o            (offs_bag)
   );
+
+  // Send the bags of backward jobs to the backward walk, never to split
+  logic offs_backward;
+
+  always_comb begin
+    offs_backward = 1'b0;
+    for (int j = 0; j < Cfg.jobs; j++) begin
+      if (offs_bag.job == JobW'(j)) offs_backward = job_table_i[j].desc.op == OpBackward;
+    end
+  end
+
+  assign bag_valid_o    = offs_bag_valid && !offs_backward;
+  assign bag_o          = offs_bag;
+  assign bwd_bag_valid  = offs_bag_valid && offs_backward;
+  assign offs_bag_ready = offs_backward ? bwd_bag_ready : bag_ready_i;
+
+  if (Cfg.training) begin : g_bwd
+    cur_idx_bwd #(
+        .Cfg(Cfg)
+    ) u_bwd (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .job_table_i(job_table_i),
+        .bag_valid_i(bwd_bag_valid),
+        .bag_ready_o(bwd_bag_ready),
+        .bag_i      (offs_bag),
+        .ar_valid_o (bwd_ar_valid),
+        .ar_ready_i (bwd_ar_ready),
+        .ar_o       (bwd_ar),
+        .busy_o     (bwd_busy),
+        .r_valid_i  (bwd_r_valid),
+        .r_i        (r),
+        .bwd_valid_o(bwd_valid_o),
+        .bwd_ready_i(bwd_ready_i),
+        .bwd_o      (bwd_o)
+    );
+  end else begin : g_no_bwd
+    assign bwd_bag_ready = 1'b1;
+    assign bwd_ar_valid  = '0;
+    assign bwd_ar        = '0;
+    assign bwd_busy      = '0;
+    assign bwd_valid_o   = 1'b0;
+    assign bwd_o         = '0;
+  end
 
   // Track chunks, allocate blocks, deliver quads
   logic    [      1:0]           cmd_valid;
@@ -164,9 +240,9 @@ module cur_idx #(
       .cmd_valid_i  (cmd_valid[0]),
       .cmd_ready_o  (cmd_ready[0]),
       .cmd_i        (cmd),
-      .ar_valid_o   (ar_valid[1]),
-      .ar_ready_i   (ar_ready[1]),
-      .ar_o         (ar[1]),
+      .ar_valid_o   (fetch_ar_valid[0]),
+      .ar_ready_i   (fetch_ar_ready[0]),
+      .ar_o         (fetch_ar[0]),
       .burst_valid_o(burst_valid[0]),
       .burst_pop_i  (burst_pop[0]),
       .burst_o      (burst[0])
@@ -182,9 +258,9 @@ module cur_idx #(
       .cmd_valid_i  (cmd_valid[1]),
       .cmd_ready_o  (cmd_ready[1]),
       .cmd_i        (cmd),
-      .ar_valid_o   (ar_valid[2]),
-      .ar_ready_i   (ar_ready[2]),
-      .ar_o         (ar[2]),
+      .ar_valid_o   (fetch_ar_valid[1]),
+      .ar_ready_i   (fetch_ar_ready[1]),
+      .ar_o         (fetch_ar[1]),
       .burst_valid_o(burst_valid[1]),
       .burst_pop_i  (burst_pop[1]),
       .burst_o      (burst[1])
@@ -196,7 +272,7 @@ module cur_idx #(
   ) u_index_write (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .r_valid_i     (r_valid[1]),
+      .r_valid_i     (fetch_r_valid[0]),
       .r_i           (r),
       .burst_valid_i (burst_valid[0]),
       .burst_pop_o   (burst_pop[0]),
@@ -214,7 +290,7 @@ module cur_idx #(
   ) u_weight_write (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .r_valid_i     (r_valid[2]),
+      .r_valid_i     (fetch_r_valid[1]),
       .r_i           (r),
       .burst_valid_i (burst_valid[1]),
       .burst_pop_o   (burst_pop[1]),
@@ -266,6 +342,19 @@ module cur_idx #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fetch_valid_i && !fetch_ready_o |=> fetch_valid_i && $stable(
       fetch_i
+  ));
+
+  // Keep the forward fetch and the backward walk apart on the shared streams
+  a_streams_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(fetch_ar_valid[0] && (bwd_ar_valid[0] || bwd_busy[0]))
+      && !(fetch_ar_valid[1] && (bwd_ar_valid[1] || bwd_busy[1]))
+      && !(bwd_ar_valid[0] && burst_valid[0]) && !(bwd_ar_valid[1] && burst_valid[1]));
+
+  a_bwd_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bwd_valid_o && !bwd_ready_i |=> bwd_valid_o && $stable(
+      bwd_o
   ));
 
   a_grant_stable :

@@ -67,6 +67,16 @@ module cur_idx_offs #(
     logic [63:0]      value;
   } token_t;
 
+  // Select a job's descriptor without indexing past the table
+  function automatic desc_t job_desc(job_t [Cfg.jobs-1:0] jobs, logic [JobW-1:0] job);
+    desc_t desc;
+    desc = '0;
+    for (int j = 0; j < Cfg.jobs; j++) begin
+      if (job == JobW'(j)) desc = jobs[j].desc;
+    end
+    return desc;
+  endfunction
+
   // Number jobs and mark stopped ones
   logic       [SeqW-1:0] seq_q;
   logic       [Seqs-1:0] killed_q;
@@ -146,7 +156,7 @@ module cur_idx_offs #(
   logic                  beat_pop;
   desc_t                 issue_desc;
 
-  assign issue_desc = job_table_i[issue_job.job].desc;
+  assign issue_desc = job_desc(job_table_i, issue_job.job);
 
   // Start the next job; a job of no bags reads nothing
   assign issue_job_pop = issue_job_valid && !issue_active_q;
@@ -341,7 +351,7 @@ module cur_idx_offs #(
   logic   [               MaxJobs-1:0] abort_any;
 
   assign abort_any    = MaxJobs'(abort_i);
-  assign consume_desc = job_table_i[consume_job.job].desc;
+  assign consume_desc = job_desc(job_table_i, consume_job.job);
   assign lane         = in_burst_q ? lane_q : burst.lane;
   assign left         = in_burst_q ? left_q : burst.count;
   assign last_lane    = burst.wide ? 2'd1 : 2'd3;
