@@ -124,6 +124,9 @@ class Image:
             bit = 1 << (a - line)
             if data is not None:
                 entry[0][a - line] = data[n]
+            if kind == 1:
+                entry[2] &= ~bit
+                entry[3] &= ~bit
             entry[kind] |= bit
 
     def write(self, addr, data):
