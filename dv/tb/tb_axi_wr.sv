@@ -110,12 +110,13 @@ module tb_axi_wr #(
         aw_count++;
       end
 
+      // Check that WVALID waits for its AW, which may be accepted in the same cycle
+      if (req_i.w_valid && bursts.size() == 0) fail("write port W: WVALID before its AW");
+
       // Accept a data beat of the oldest burst
       if (req_i.w_valid && rsp_o.w_ready) begin
         beat_count++;
-        if (bursts.size() == 0) begin
-          fail("write port W: beat before its AW");
-        end else begin
+        if (bursts.size() != 0) begin
           logic [1:0] resp;
           resp = apply_beat(bursts[0].addr + addr_t'(bursts[0].beat * BusBytes), req_i.w.data,
                             req_i.w.strb);
