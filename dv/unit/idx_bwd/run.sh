@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Backward index stream unit test: random jobs on several seeds, then the position rate
+# Backward index stream: the walk alone on random jobs and its position rate, then the index unit
+# with offsets, bag routing and the backward stream together
 set -u
 cd "$(dirname "$0")/../../.."
 
@@ -12,29 +13,31 @@ fi
 
 failed=0
 run() {
-  local seed=$1 plusargs=$2 log cmd
+  local top=$1 seed=$2 plusargs=$3 log cmd
   log=$(mktemp)
-  cmd=${SIM_CMD//\{files\}/dv/unit/idx_bwd/idx_bwd.f}
-  cmd=${cmd//\{top\}/tb_idx_bwd}
+  cmd=${SIM_CMD//\{files\}/dv/unit/idx_bwd/${top#tb_}.f}
+  cmd=${cmd//\{top\}/$top}
   cmd=${cmd//\{defines\}/}
   cmd=${cmd//\{plusargs\}/$plusargs}
   cmd=${cmd//\{seed\}/$seed}
-  echo "idx_bwd: seed $seed $plusargs"
+  echo "$top: seed $seed $plusargs"
   if timeout 300 $cmd >"$log" 2>&1 && grep -q "^PASS" "$log"; then
-    grep -E "^positions|^PASS" "$log"
+    grep -E "^positions|^backward|^PASS" "$log"
   else
     grep -vE "^ +Time:" "$log" | tail -20
-    echo "idx_bwd: seed $seed failed"
+    echo "$top: seed $seed failed"
     failed=1
   fi
   rm -f "$log"
 }
 
-run 1 +jobs=40
-run 2 +jobs=40
-run 3 +jobs=40
-run 4 +perf=1
-run 5 +perf=2
+run tb_idx_bwd 1 +jobs=40
+run tb_idx_bwd 2 +jobs=40
+run tb_idx_bwd 3 +jobs=40
+run tb_idx_bwd 4 +perf=1
+run tb_idx_bwd 5 +perf=2
+run tb_idx_train 6 +jobs=40
+run tb_idx_train 7 +jobs=40
 
 if [ "$failed" -eq 0 ]; then
   echo "PASS: idx_bwd unit tests"
