@@ -129,6 +129,12 @@ module cur_sls_core #(
   logic   [   P-1:0] quad_valid;
   logic   [   P-1:0] quad_ready;
   quad_t  [   P-1:0] quad;
+  // The inference variant leaves the backward stream unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic              idx_bwd_valid;
+  logic              idx_bwd_ready;
+  bwd_t              idx_bwd;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   cur_idx #(
       .Cfg      (Cfg),
@@ -169,7 +175,10 @@ module cur_sls_core #(
       .grant_i          (grant),
       .quad_valid_o     (quad_valid),
       .quad_ready_i     (quad_ready),
-      .quad_o           (quad)
+      .quad_o           (quad),
+      .bwd_valid_o      (idx_bwd_valid),
+      .bwd_ready_i      (idx_bwd_ready),
+      .bwd_o            (idx_bwd)
   );
 
   // Chunking, admission and slot choice
@@ -225,14 +234,22 @@ module cur_sls_core #(
   logic  [P-1:0]               rd_valid;
   logic  [P-1:0]               rd_ready;
   rd_t   [P-1:0]               rd;
+  // Ports past the last whole group of reducers leave their beats unread
+  /* verilator lint_off UNUSEDSIGNAL */
   logic  [P-1:0][       R-1:0] port_beat_valid;
   logic  [P-1:0][       R-1:0] port_beat_ready;
   beat_t [P-1:0]               port_beat;
   logic  [P-1:0][RowDataW-1:0] port_beat_data;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic  [P-1:0]               rob_rd_valid;
   logic  [P-1:0]               rob_rd_ready;
   rd_t   [P-1:0]               rob_rd;
   logic                        upd_rd_valid;
+  // Port 0 alone serves the update unit
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [P-1:0]               rob_upd_beat_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  [P-1:0]               rob_upd_beat_ready;
 
   for (genvar p = 0; p < P; p++) begin : g_port
     cur_gather #(
@@ -259,9 +276,10 @@ module cur_sls_core #(
       assign rd_ready[p]     = rob_rd_ready[p];
       assign upd_rd_ready_o  = rob_rd_ready[p] && !rd_valid[p];
     end else begin : g_gather_rd
-      assign rob_rd_valid[p] = rd_valid[p];
-      assign rob_rd[p]       = rd[p];
-      assign rd_ready[p]     = rob_rd_ready[p];
+      assign rob_upd_beat_ready[p] = 1'b0;
+      assign rob_rd_valid[p]       = rd_valid[p];
+      assign rob_rd[p]             = rd[p];
+      assign rd_ready[p]           = rob_rd_ready[p];
     end
 
     cur_rob #(
@@ -270,18 +288,20 @@ module cur_sls_core #(
         .axi_req_t(row_req_t),
         .axi_rsp_t(row_rsp_t)
     ) u_rob (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .job_table_i (job_table),
-        .rd_valid_i  (rob_rd_valid[p]),
-        .rd_ready_o  (rob_rd_ready[p]),
-        .rd_i        (rob_rd[p]),
-        .axi_req_o   (row_axi_req_o[p]),
-        .axi_rsp_i   (row_axi_rsp_i[p]),
-        .beat_valid_o(port_beat_valid[p]),
-        .beat_ready_i(port_beat_ready[p]),
-        .beat_o      (port_beat[p]),
-        .beat_data_o (port_beat_data[p])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .job_table_i     (job_table),
+        .rd_valid_i      (rob_rd_valid[p]),
+        .rd_ready_o      (rob_rd_ready[p]),
+        .rd_i            (rob_rd[p]),
+        .axi_req_o       (row_axi_req_o[p]),
+        .axi_rsp_i       (row_axi_rsp_i[p]),
+        .beat_valid_o    (port_beat_valid[p]),
+        .beat_ready_i    (port_beat_ready[p]),
+        .beat_o          (port_beat[p]),
+        .beat_data_o     (port_beat_data[p]),
+        .upd_beat_valid_o(rob_upd_beat_valid[p]),
+        .upd_beat_ready_i(rob_upd_beat_ready[p])
     );
   end
 
@@ -299,7 +319,8 @@ module cur_sls_core #(
   drain_t [R-1:0]               drain;
   logic   [R-1:0][LineBits-1:0] drain_data;
 
-  // Reducer r takes port r mod P, or the ports p with p mod R = r when R < P
+  // Reducer r takes port r mod P, or the ports p with p mod R = r when R < P. Ports past the
+  // last whole group of R stay idle, because the grants never name them.
   localparam int unsigned Feeds = (R >= P) ? 1 : P / R;
 
   logic  [R-1:0][Feeds-1:0]               feed_valid;
@@ -309,7 +330,7 @@ module cur_sls_core #(
 
   for (genvar p = 0; p < P; p++) begin : g_route_port
     for (genvar r = 0; r < R; r++) begin : g_route_reducer
-      localparam bit Connected = (R >= P) ? (r % P == p) : (p % R == r);
+      localparam bit Connected = (R >= P) ? (r % P == p) : (p % R == r && p / R < Feeds);
       localparam int unsigned Input = (R >= P) ? 0 : p / R;
       if (Connected) begin : g_feed
         assign feed_valid[r][Input]  = port_beat_valid[p][r];
@@ -422,21 +443,30 @@ module cur_sls_core #(
 
   // Tie off the training ports in the inference variant
   if (Cfg.training) begin : g_training
-    assign upd_rd_valid     = upd_rd_valid_i;
-    assign upd_done_valid   = upd_done_valid_i;
-    assign bwd_valid_o      = 1'b0;
-    assign bwd_o            = '0;
-    assign upd_beat_valid_o = 1'b0;
-    assign upd_beat_o       = '0;
-    assign upd_beat_data_o  = '0;
+    assign upd_rd_valid          = upd_rd_valid_i;
+    assign upd_done_valid        = upd_done_valid_i;
+    assign bwd_valid_o           = idx_bwd_valid;
+    assign bwd_o                 = idx_bwd;
+    assign idx_bwd_ready         = bwd_ready_i;
+    assign upd_beat_valid_o      = rob_upd_beat_valid[0];
+    assign upd_beat_o            = port_beat[0];
+    assign upd_beat_data_o       = port_beat_data[0];
+    assign rob_upd_beat_ready[0] = upd_beat_ready_i;
   end else begin : g_inference
-    assign upd_rd_valid     = 1'b0;
-    assign upd_done_valid   = 1'b0;
-    assign bwd_valid_o      = 1'b0;
-    assign bwd_o            = '0;
-    assign upd_beat_valid_o = 1'b0;
-    assign upd_beat_o       = '0;
-    assign upd_beat_data_o  = '0;
+    assign upd_rd_valid          = 1'b0;
+    assign upd_done_valid        = 1'b0;
+    assign bwd_valid_o           = 1'b0;
+    assign bwd_o                 = '0;
+    assign idx_bwd_ready         = 1'b0;
+    assign upd_beat_valid_o      = 1'b0;
+    assign upd_beat_o            = '0;
+    assign upd_beat_data_o       = '0;
+    assign rob_upd_beat_ready[0] = 1'b0;
+
+`ifndef SYNTHESIS
+    a_no_update_beats :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !rob_upd_beat_valid[0]);
+`endif
   end
 
 `ifndef SYNTHESIS
