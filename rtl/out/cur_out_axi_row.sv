@@ -31,6 +31,7 @@ module cur_out_axi_row #(
   localparam int unsigned ByteW = $clog2(BeatBytes);
   localparam int unsigned CmdDepth = 4;
   localparam int unsigned DataDepth = 4;
+  localparam int unsigned JobIdxW = $clog2(Cfg.jobs);
 
   typedef struct packed {
     wcmd_t           cmd;
@@ -55,7 +56,7 @@ module cur_out_axi_row #(
   logic [WrBytesW-1:0] bytes;
   logic [        32:0] lo_sum;
 
-  assign job = job_table_i[obeat_i.job];
+  assign job = job_table_i[JobIdxW'(obeat_i.job)];
   assign bytes = (job.desc.out_fmt == OutFp32) ? {job.desc.dim, 2'b00} : {1'b0, job.desc.dim, 1'b0};
   assign lo_sum = {1'b0, lo_q} + {1'b0, job.desc.out_stride};
   assign take = obeat_valid_i && advance;

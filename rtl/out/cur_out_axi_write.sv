@@ -111,7 +111,6 @@ module cur_out_axi_write #(
   logic [  PageLineW:0] c_last_q;
   logic [PageLineW-1:0] c_second_last_q;
   logic [    ByteW-1:0] c_tail_q;
-  logic [   AddrW-13:0] c_next_page_q;
   logic                 c_second_q;
   logic [  IdSlotW-1:0] c_slot_q;
   logic                 c_done;
@@ -138,7 +137,6 @@ module cur_out_axi_write #(
       c_first_last_q  <= end_line[PageLineW] ? ~picked.addr[11:ByteW] : span[11:ByteW];
       c_second_last_q <= end_line[PageLineW-1:0];
       c_tail_q        <= span[ByteW-1:0];
-      c_next_page_q   <= picked.addr[AddrW-1:12] + 1'b1;
     end
   end
 
@@ -194,7 +192,7 @@ module cur_out_axi_write #(
     aw_in.cache = AxiCacheNormal;
     if (c_second_q) begin
       aw_in.id   = {c_slot_q, 1'b1};
-      aw_in.addr = {c_next_page_q, 12'h000};
+      aw_in.addr = {c_addr_q[AddrW-1:12] + 1'b1, 12'h000};
       aw_in.len  = 8'(c_second_last_q);
     end else begin
       aw_in.id   = {free_slot, 1'b0};
