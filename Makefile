@@ -1,8 +1,11 @@
 # Curassow-SLS
 
 BUILD     ?= build
-BUILDS    := default reduced smallest largest
+BUILDS    := default reduced smallest largest two_ports two_reducers three_reducers \
+             twelve_reducers sixteen_reducers reads64 reads128
+TRAIN_BUILDS := train_default train_reduced train_smallest train_largest
 RTL_F     := rtl/cur_sls_infer.f
+TRAIN_F   := rtl/cur_sls_train.f
 VENV      := $(BUILD)/venv
 PY        := $(VENV)/bin/python
 PY_PKGS   := numpy==2.4.6 ml-dtypes==0.7.0 softfloatpy==1.2.3.post1
@@ -20,21 +23,22 @@ $(PY):
 	python3 -m venv $(VENV)
 	$(VENV)/bin/pip install --quiet $(PY_PKGS)
 
+# File list of a build: the training top for train_* builds
+build_f = $(if $(filter train_%,$(1)),$(TRAIN_F),$(RTL_F))
+
 # Lint each shipped build
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	@for b in $(BUILDS); do \
-	  echo "lint: verilator $$b"; \
-	  verilator --lint-only -Wall --top-module cur_build_$$b rtl/lint/waivers.vlt \
-	    -f $(RTL_F) syn/builds/cur_build_$$b.sv || exit 1; \
-	done
+	@$(foreach b,$(BUILDS) $(TRAIN_BUILDS), \
+	  echo "lint: verilator $(b)" && \
+	  verilator --lint-only -Wall --top-module cur_build_$(b) rtl/lint/waivers.vlt \
+	    -f $(call build_f,$(b)) syn/builds/cur_build_$(b).sv &&) true
 
 lint-slang:
-	@for b in $(BUILDS); do \
-	  echo "lint: slang $$b"; \
-	  slang --quiet --top cur_build_$$b -f $(RTL_F) syn/builds/cur_build_$$b.sv || exit 1; \
-	done
+	@$(foreach b,$(BUILDS) $(TRAIN_BUILDS), \
+	  echo "lint: slang $(b)" && \
+	  slang --quiet --top cur_build_$(b) -f $(call build_f,$(b)) syn/builds/cur_build_$(b).sv &&) true
 
 # Self-checking unit and top-level tests
 test: $(PY)
@@ -42,10 +46,9 @@ test: $(PY)
 
 # Elaboration checks: latches, loops, undriven and multiply driven nets
 elab:
-	@for b in $(BUILDS); do \
-	  echo "elab: $$b"; \
-	  $(ELAB_CMD) --top cur_build_$$b -f $(RTL_F) syn/builds/cur_build_$$b.sv || exit 1; \
-	done
+	@$(foreach b,$(BUILDS) $(TRAIN_BUILDS), \
+	  echo "elab: $(b)" && \
+	  $(ELAB_CMD) --top cur_build_$(b) -f $(call build_f,$(b)) syn/builds/cur_build_$(b).sv &&) true
 
 # Line, branch and cover point coverage of the top-level tests
 coverage: $(PY)
