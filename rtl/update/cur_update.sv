@@ -39,8 +39,6 @@ module cur_update #(
   localparam int unsigned Depth = 64;
   localparam int unsigned CreditW = $clog2(Depth + 1);
   localparam int unsigned Stages = 6;
-  localparam int unsigned PageBits = 12;
-  localparam int unsigned BeatBits = 6;
   localparam int unsigned RowsW = 16;
 
   // Claimed update, as parked in the table
@@ -87,12 +85,6 @@ module cur_update #(
     logic [FpW-1:0] value;
     logic           err;
   } state_val_t;
-
-  // Write data owner, in command order
-  typedef struct packed {
-    logic state;
-    logic drop;
-  } worder_t;
 
   // Job fields; the descriptor is read in part
   logic  [JobW-1:0] job;
@@ -771,126 +763,41 @@ module cur_update #(
   assign used_valid  = rdone_valid;
   assign used_handle = owner_handle_q[rdone.entry];
 
-  // Split row reads at the 4 KB page end
-  logic [WrBytesW-1:0] row_bytes_all;
-  logic [  PageBits:0] end_byte;
-  logic                page_cross;
-  logic [BeatBits-1:0] first_beat;
-  logic [BeatBits-1:0] end_beat;
-  logic                piece_q;
-  rd_t                 row_rd;
-  rd_t                 state_rd;
+  // Merge gradient, row and state reads
+  logic piece;
+  logic drain_row;
 
-  assign row_bytes_all = desc.table_bf16 ? WrBytesW'({desc.dim, 1'b0}) : WrBytesW'({desc.dim, 2'b00});
-  assign end_byte = {1'b0, row_head.addr[PageBits-1:0]} + (PageBits + 1)'(row_bytes_all - 1'b1);
-  assign page_cross = end_byte[PageBits];
-  assign first_beat = row_head.addr[PageBits-1:BeatBits];
-  assign end_beat = end_byte[PageBits-1:BeatBits];
-
-  always_comb begin
-    row_rd            = '0;
-    row_rd.kind       = RdRow;
-    row_rd.slot       = UpdRdRow;
-    row_rd.win        = row_head.entry;
-    row_rd.job        = job;
-    row_rd.bag        = owner_bag_q[row_head.entry];
-    row_rd.status     = StatusOk;
-    row_rd.upd        = 1'b1;
-    row_rd.row_first  = !piece_q;
-    row_rd.row_last   = piece_q || !page_cross;
-    row_rd.chunk_last = row_rd.row_last;
-    if (!piece_q) begin
-      row_rd.addr   = {row_head.addr[AddrW-1:BeatBits], {BeatBits{1'b0}}};
-      row_rd.offset = row_head.addr[BeatBits-1:0];
-      row_rd.len    = page_cross ? {2'b00, ~first_beat} : {2'b00, end_beat - first_beat};
-    end else begin
-      row_rd.addr = {row_head.addr[AddrW-1:PageBits] + 1'b1, {PageBits{1'b0}}};
-      row_rd.len  = {2'b00, end_beat};
-    end
-
-    state_rd            = '0;
-    state_rd.kind       = RdRow;
-    state_rd.slot       = UpdRdState;
-    state_rd.win        = state_rd_head.entry;
-    state_rd.job        = job;
-    state_rd.bag        = owner_bag_q[state_rd_head.entry];
-    state_rd.status     = StatusOk;
-    state_rd.upd        = 1'b1;
-    state_rd.row_first  = 1'b1;
-    state_rd.row_last   = 1'b1;
-    state_rd.chunk_last = 1'b1;
-    state_rd.addr       = {state_rd_head.addr[AddrW-1:BeatBits], {BeatBits{1'b0}}};
-    state_rd.offset     = state_rd_head.addr[BeatBits-1:0];
-  end
-
-  assign ctx.entry = row_head.entry;
-  assign ctx.addr  = row_head.addr;
-  assign ctx.bf16  = desc.table_bf16;
-  assign ctx.dim   = desc.dim;
-  assign ctx.slot  = row_head.slot;
-  assign ctx.scale = row_head.scale;
-  assign ctx.rate  = row_head.rate;
-
-  // Merge gradient, row and state reads. After a halt only gradient reads and the second piece
-  // of a split row still issue, because the gradient unit and the row path wait for them.
-  localparam int unsigned SrcGrad = 0;
-  localparam int unsigned SrcRow = 1;
-  localparam int unsigned SrcState = 2;
-
-  logic       rd_valid_q;
-  logic       rd_load;
-  logic [2:0] rd_request;
-  logic [2:0] rd_grant;
-  logic       drain_row;
-
-  assign rd_request[SrcGrad]  = grad_rd_valid;
-  assign rd_request[SrcRow]   = row_valid && (piece_q || (!halt_q && ctx_ready));
-  assign rd_request[SrcState] = state_rd_valid && !halt_q;
-  assign rd_load              = (!rd_valid_q || rd_ready_i) && (rd_request != '0);
-
-  cur_rr_arb #(
-      .N(3)
-  ) u_rd_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (rd_request),
-      .advance_i(rd_load),
-      .grant_o  (rd_grant),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .index_o  ()
-      /* verilator lint_on PINCONNECTEMPTY */
+  cur_update_ctl_read u_read (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .halt_i       (halt_q),
+      .job_i        (job),
+      .bf16_i       (desc.table_bf16),
+      .dim_i        (desc.dim),
+      .grad_valid_i (grad_rd_valid),
+      .grad_ready_o (grad_rd_ready),
+      .grad_i       (grad_rd),
+      .row_valid_i  (row_valid),
+      .row_pop_o    (row_pop),
+      .row_drop_i   (drain_row),
+      .row_entry_i  (row_head.entry),
+      .row_addr_i   (row_head.addr),
+      .row_slot_i   (row_head.slot),
+      .row_scale_i  (row_head.scale),
+      .row_rate_i   (row_head.rate),
+      .state_valid_i(state_rd_valid),
+      .state_pop_o  (state_rd_pop),
+      .state_fire_o (state_rd_fire),
+      .state_entry_i(state_rd_head.entry),
+      .state_addr_i (state_rd_head.addr),
+      .ctx_valid_o  (ctx_valid),
+      .ctx_ready_i  (ctx_ready),
+      .ctx_o        (ctx),
+      .rd_valid_o   (rd_valid_o),
+      .rd_ready_i   (rd_ready_i),
+      .rd_o         (rd_o),
+      .piece_o      (piece)
   );
-
-  assign grad_rd_ready = rd_load && rd_grant[SrcGrad];
-  assign ctx_valid = rd_load && rd_grant[SrcRow] && !piece_q;
-  assign row_pop       = (rd_load && rd_grant[SrcRow] && (piece_q || !page_cross)) ||
-      (row_valid && halt_q && !piece_q && drain_row);
-  assign state_rd_fire = rd_load && rd_grant[SrcState];
-  assign state_rd_pop = state_rd_fire || (state_rd_valid && halt_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_valid_q <= 1'b0;
-      piece_q    <= 1'b0;
-    end else begin
-      if (rd_load) begin
-        rd_valid_q <= 1'b1;
-      end else if (rd_ready_i) begin
-        rd_valid_q <= 1'b0;
-      end
-      if (rd_load && rd_grant[SrcRow]) begin
-        piece_q <= !piece_q && page_cross;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rd_load) begin
-      rd_o <= rd_grant[SrcGrad] ? grad_rd : (rd_grant[SrcRow] ? row_rd : state_rd);
-    end
-  end
-
-  assign rd_valid_o = rd_valid_q;
 
   // Rows read and not yet finished by the row path
   logic [RowsW-1:0] rows_q;
@@ -910,118 +817,40 @@ module cur_update #(
   assign beat_ready_o    = (beat_i.slot == UpdRdGrad) ? grad_beat_ready :
       ((beat_i.slot == UpdRdRow) ? row_beat_ready : 1'b1);
 
-  // Merge row and state writes. A command is followed by all of its data before the data of the
-  // next, and a small queue keeps the owners of the commands in flight in order.
-  logic              cmd_lock_q;
-  logic              cmd_state_q;
-  logic              cmd_prefer_q;
-  logic              cmd_state;
-  logic              order_room;
-  logic              order_push;
-  worder_t           order_in;
-  logic              order_valid;
-  worder_t           order_head;
-  logic              order_pop;
-  logic              sdata_valid;
-  logic    [FpW+5:0] sdata_head;
-  logic              drain_swallow;
-  logic              drain_wstate;
-  logic              wcmd_fire;
-  logic              swallow;
+  // Merge row and state writes
+  logic swallow_ready;
+  logic drain_swallow;
+  logic drop_ready;
+  logic drain_wstate;
+  logic writes_busy;
 
-  assign cmd_state = cmd_lock_q ? cmd_state_q : (wstate_valid && (!row_wcmd_valid || cmd_prefer_q));
-  assign wcmd_valid_o = order_room && (cmd_lock_q || !halt_q) &&
-      (cmd_state ? wstate_valid : row_wcmd_valid);
-  assign wcmd_fire = wcmd_valid_o && wcmd_ready_i;
-  assign swallow = halt_q && !cmd_lock_q && row_wcmd_valid && order_room && drain_swallow;
-
-  always_comb begin
-    wcmd_o = row_wcmd;
-    if (cmd_state) begin
-      wcmd_o.addr  = wstate_head.addr;
-      wcmd_o.bytes = WrBytesW'(4);
-      wcmd_o.tag   = {WrTagState, wstate_head.entry};
-    end
-  end
-
-  assign row_wcmd_ready = (wcmd_fire && !cmd_state) || swallow;
-  assign wstate_pop     = (wcmd_fire && cmd_state) ||
-      (halt_q && !cmd_lock_q && wstate_valid && drain_wstate);
-  assign order_push = wcmd_fire || swallow;
-  assign order_in.state = wcmd_fire && cmd_state;
-  assign order_in.drop = swallow;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cmd_lock_q   <= 1'b0;
-      cmd_state_q  <= 1'b0;
-      cmd_prefer_q <= 1'b0;
-    end else begin
-      cmd_lock_q  <= wcmd_valid_o && !wcmd_ready_i;
-      cmd_state_q <= cmd_state;
-      if (wcmd_fire) begin
-        cmd_prefer_q <= !cmd_state;
-      end
-    end
-  end
-
-  cur_fifo #(
-      .data_t(worder_t),
-      .Depth (4)
-  ) u_write_order (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (order_push),
-      .in_ready_o (order_room),
-      .in_data_i  (order_in),
-      .out_valid_o(order_valid),
-      .out_ready_i(order_pop),
-      .out_data_o (order_head),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+  cur_update_ctl_write u_write (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .halt_i          (halt_q),
+      .row_cmd_valid_i (row_wcmd_valid),
+      .row_cmd_ready_o (row_wcmd_ready),
+      .row_cmd_i       (row_wcmd),
+      .row_data_valid_i(row_wdata_valid),
+      .row_data_ready_o(row_wdata_ready),
+      .row_data_i      (row_wdata),
+      .state_valid_i   (wstate_valid),
+      .state_pop_o     (wstate_pop),
+      .state_entry_i   (wstate_head.entry),
+      .state_addr_i    (wstate_head.addr),
+      .state_value_i   (wstate_head.value),
+      .swallow_ready_o (swallow_ready),
+      .swallow_i       (drain_swallow),
+      .drop_ready_o    (drop_ready),
+      .drop_i          (drain_wstate),
+      .wcmd_valid_o    (wcmd_valid_o),
+      .wcmd_ready_i    (wcmd_ready_i),
+      .wcmd_o          (wcmd_o),
+      .wdata_valid_o   (wdata_valid_o),
+      .wdata_ready_i   (wdata_ready_i),
+      .wdata_o         (wdata_o),
+      .busy_o          (writes_busy)
   );
-
-  cur_fifo #(
-      .data_t(logic [FpW+5:0]),
-      .Depth (4)
-  ) u_state_data (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (wcmd_fire && cmd_state),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .in_ready_o (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .in_data_i  ({wstate_head.value, wstate_head.addr[BeatBits-1:0]}),
-      .out_valid_o(sdata_valid),
-      .out_ready_i(order_pop && order_head.state),
-      .out_data_o (sdata_head),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  // Data of the oldest command; swallowed rows are taken and dropped
-  always_comb begin
-    wdata_valid_o   = 1'b0;
-    wdata_o.data    = row_wdata.data;
-    wdata_o.last    = row_wdata.last;
-    row_wdata_ready = 1'b0;
-    order_pop       = 1'b0;
-    if (order_valid && order_head.state) begin
-      wdata_valid_o = sdata_valid;
-      wdata_o.data  = RowDataW'(sdata_head[FpW+5:6]) << {sdata_head[5:0], 3'b000};
-      wdata_o.last  = 1'b1;
-      order_pop     = sdata_valid && wdata_ready_i;
-    end else if (order_valid && !order_head.drop) begin
-      wdata_valid_o   = row_wdata_valid;
-      row_wdata_ready = wdata_ready_i;
-      order_pop       = row_wdata_valid && wdata_ready_i && row_wdata.last;
-    end else if (order_valid) begin
-      row_wdata_ready = 1'b1;
-      order_pop       = row_wdata_valid && row_wdata.last;
-    end
-  end
 
   // Wait for the row and state write responses of every issued update
   logic [Entries-1:0] wait_row_q;
@@ -1050,9 +879,9 @@ module cur_update #(
     drain_claim   = 1'b0;
     drain_any     = halt_q && !wresp_valid_i;
     if (drain_any) begin
-      if (!cmd_lock_q && row_wcmd_valid && order_room) drain_swallow = 1'b1;
-      else if (!cmd_lock_q && wstate_valid) drain_wstate = 1'b1;
-      else if (row_valid && !piece_q) drain_row = 1'b1;
+      if (swallow_ready) drain_swallow = 1'b1;
+      else if (drop_ready) drain_wstate = 1'b1;
+      else if (row_valid && !piece) drain_row = 1'b1;
       else if (pend_valid && ((state_issued_q == '0) || state_val_valid)) drain_pend = 1'b1;
       else drain_claim = 1'b1;
     end
@@ -1062,13 +891,13 @@ module cur_update #(
     drain_entry       = claim_entry;
     drain_clear_row   = 1'b0;
     drain_clear_state = 1'b0;
-    if (swallow) begin
+    if (drain_swallow) begin
       drain_entry     = row_wcmd.tag[HazW-1:0];
       drain_clear_row = 1'b1;
-    end else if (drain_wstate && wstate_pop) begin
+    end else if (drain_wstate) begin
       drain_entry       = wstate_head.entry;
       drain_clear_state = 1'b1;
-    end else if (drain_row && row_pop) begin
+    end else if (drain_row) begin
       drain_entry     = row_head.entry;
       drain_clear_row = 1'b1;
     end else if (pend_flush) begin
@@ -1205,8 +1034,8 @@ module cur_update #(
 
   assign drained = end_seen && table_idle && !claim_valid && (pipe_valid_q == '0) && !row_valid &&
       !pend_valid && !state_rd_valid && !sum_req_valid && !sum_order_valid && !psum_valid &&
-      !state_val_valid && !shadow_valid && !wstate_valid && !order_valid && !cmd_lock_q &&
-      (rows_q == '0) && (row_credit_q == '0) && (wstate_credit_q == '0) && !rd_valid_q &&
+      !state_val_valid && !shadow_valid && !wstate_valid && !writes_busy &&
+      (rows_q == '0) && (row_credit_q == '0) && (wstate_credit_q == '0) && !rd_valid_o &&
       (wait_row_q == '0) && (wait_state_q == '0) && !event_state_q && !event_row_q &&
       !event_write_q && !front_stop_valid;
   assign finish = drained && !done_valid_q;
@@ -1237,24 +1066,6 @@ module cur_update #(
 
 `ifndef SYNTHESIS
   // Handshakes hold while stalled
-  a_rd_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_valid_o && !rd_ready_i |=> rd_valid_o && $stable(
-      rd_o
-  ));
-
-  a_wcmd_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wcmd_valid_o && !wcmd_ready_i |=> wcmd_valid_o && $stable(
-      wcmd_o
-  ));
-
-  a_wdata_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wdata_valid_o && !wdata_ready_i |=> wdata_valid_o && $stable(
-      wdata_o
-  ));
-
   a_done_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       done_valid_o && !done_ready_i |=> done_valid_o && $stable(
@@ -1289,7 +1100,7 @@ module cur_update #(
       if (release_valid) begin
         owned_q[release_entry] <= 1'b0;
       end
-      if (claim_valid && claim_ready) begin
+      if (claim_take) begin
         owned_q[claim_entry]    <= 1'b1;
         seen_q[claim_entry]     <= !complete;
         last_key_q[claim_entry] <= {claim.bag, claim.pos};
@@ -1310,7 +1121,8 @@ module cur_update #(
       |-> ({claim.bag, claim.pos} > last_key_q[claim_entry]));
 
   a_release_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) release_valid |-> owned_q[release_entry]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_valid && !claim_drop |-> owned_q[release_entry]);
 
   a_release_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(resp_release && drain_release));
@@ -1318,13 +1130,6 @@ module cur_update #(
   // Nothing new issues after a read or write error
   a_halt_claims :
   assert property (@(posedge clk_i) disable iff (!rst_ni) halt_q |-> !claim_take);
-
-  a_halt_reads :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      halt_q && rd_load |-> rd_grant[SrcGrad] || (rd_grant[SrcRow] && piece_q));
-
-  a_halt_writes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) halt_q && wcmd_valid_o |-> cmd_lock_q);
 
   a_halt_loads :
   assert property (@(posedge clk_i) disable iff (!rst_ni) halt_q |-> !new_valid);

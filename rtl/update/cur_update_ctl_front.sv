@@ -400,10 +400,14 @@ module cur_update_ctl_front #(
       if (bag_ends) begin
         bag_addr_q   <= bag_addr + AddrW'(desc.grad_stride);
         bag_loaded_q <= 1'b0;
-      end else if (ahead_push && need_load) begin
-        bag_addr_q   <= bag_addr;
-        bag_loaded_q <= 1'b1;
-        bag_handle_q <= free_handle;
+      end else begin
+        if (front_go) begin
+          bag_addr_q <= bag_addr;
+        end
+        if (ahead_push && need_load) begin
+          bag_loaded_q <= 1'b1;
+          bag_handle_q <= free_handle;
+        end
       end
     end
   end
@@ -477,6 +481,15 @@ module cur_update_ctl_front #(
       load_valid_o && !load_ready_i && !halt_i |=> load_valid_o && $stable(
       load_o
   ));
+
+  // A halt or an abort may withdraw an update that the table has not taken
+  a_upd_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      upd_valid_o && !upd_ready_i && !halt_i && !abort_q |=> upd_valid_o && $stable(
+      upd_index_o
+  ) && $stable(
+      upd_pos_o
+  ) || halt_i || abort_q);
 
   a_ready_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ready_valid_i |-> order_valid);

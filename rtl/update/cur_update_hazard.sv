@@ -260,12 +260,6 @@ module cur_update_hazard #(
 `ifndef SYNTHESIS
   initial assert (Entries >= 2 && (Entries & (Entries - 1)) == 0);
 
-  a_in_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_valid_i && !in_ready_o |=> in_valid_i && $stable(
-      in_index_i
-  ));
-
   a_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o && !out_ready_i |=> out_valid_o && $stable(

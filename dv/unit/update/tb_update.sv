@@ -25,29 +25,29 @@ module tb_update #(
 
   always #1 clk = ~clk;
 
-  job_t    [Cfg.jobs-1:0] job_table;
-  logic    [Cfg.jobs-1:0] abort = '0;
-  logic                   bwd_valid = 1'b0;
-  logic                   bwd_ready;
-  bwd_t                   bwd;
-  logic                   rd_valid;
-  logic                   rd_ready = 1'b0;
-  rd_t                    rd;
-  logic                   beat_valid;
-  logic                   beat_ready;
-  beat_t                  beat;
-  logic    [RowDataW-1:0] beat_data;
-  logic                   wcmd_valid;
-  logic                   wcmd_ready = 1'b0;
-  wcmd_t                  wcmd;
-  logic                   wdata_valid;
-  logic                   wdata_ready = 1'b0;
-  wdata_t                 wdata;
-  logic                   wresp_valid;
-  wresp_t                 wresp;
-  logic                   done_valid;
-  logic                   done_ready = 1'b1;
-  done_t                  done;
+  job_t   [Cfg.jobs-1:0] job_table;
+  logic   [Cfg.jobs-1:0] abort = '0;
+  logic                  bwd_valid = 1'b0;
+  logic                  bwd_ready;
+  bwd_t                  bwd;
+  logic                  rd_valid;
+  logic                  rd_ready = 1'b0;
+  rd_t                   rd;
+  logic                  beat_valid;
+  logic                  beat_ready;
+  beat_t                 beat;
+  logic   [RowDataW-1:0] beat_data;
+  logic                  wcmd_valid;
+  logic                  wcmd_ready = 1'b0;
+  wcmd_t                 wcmd;
+  logic                  wdata_valid;
+  logic                  wdata_ready = 1'b0;
+  wdata_t                wdata;
+  logic                  wresp_valid;
+  wresp_t                wresp;
+  logic                  done_valid;
+  logic                  done_ready = 1'b1;
+  done_t                 done;
 
   cur_update #(
       .Cfg(Cfg)
@@ -129,7 +129,7 @@ module tb_update #(
     longint due;
   } pending_rd_t;
 
-  pending_rd_t reads[$];
+  pending_rd_t reads          [$];
   int          beat_index = 0;
 
   // Stall the ports at random
@@ -163,7 +163,7 @@ module tb_update #(
       beat.win = r.win;
       beat.job = r.job;
       beat.bag = r.bag;
-      beat.status = StatusOk;
+      beat.status = faulty(base, base + 63, 1'b0) ? StatusReadError : StatusOk;
       for (int b = 0; b < 64; b++) begin
         beat_data[8*b+:8] = mem.exists(base + b) ? mem[base+b] : 8'h00;
       end
@@ -187,15 +187,15 @@ module tb_update #(
     longint due;
   } pending_wr_t;
 
-  wcmd_t       cmds[$];
+  wcmd_t       cmds           [$];
   int          data_index = 0;
-  pending_wr_t resps[$];
+  pending_wr_t resps          [$];
 
 
   always @(posedge clk) begin
     if (wcmd_valid && wcmd_ready) cmds.push_back(wcmd);
     if (wdata_valid && wdata_ready) begin
-      wcmd_t c;
+      wcmd_t  c;
       longint first;
       longint last;
       longint line;
@@ -215,7 +215,8 @@ module tb_update #(
             $error("write of %0d bytes ended early", c.bytes);
             errors++;
           end
-          resps.push_back('{resp: '{tag: c.tag, err: 1'b0}, due: cycle + $urandom_range(5, 80)});
+          resps.push_back('{resp: '{tag: c.tag, err: faulty(first, last, 1'b1)},
+                          due: cycle + $urandom_range(5, 80)});
           void'(cmds.pop_front());
           data_index = 0;
         end else begin
@@ -246,9 +247,9 @@ module tb_update #(
     logic [31:0] rate;
     longint row;
     g = new[Dim];
-    scale = (Pool == PoolWeighted) ? weight :
-        ((Pool == PoolMean) ? f_div(32'h3F80_0000, $shortrealtobits(shortreal'(count))) :
-         32'h3F80_0000);
+    scale = (Pool == PoolWeighted) ?
+        weight : ((Pool == PoolMean) ? f_div(32'h3F80_0000, $shortrealtobits(shortreal'(count))) :
+                  32'h3F80_0000);
     for (int j = 0; j < Dim; j++) begin
       g[j] = f_mul(scale, read32(1, longint'(GradBase) + bag * GradStride + 4 * j));
     end
@@ -271,42 +272,112 @@ module tb_update #(
     end
   endfunction
 
-  // Send one job of bags
-  task automatic run_job(int bags, int max_len, int hot);
-    int positions = 0;
+  // Faults: byte ranges whose reads or writes fail
+  typedef struct {
+    longint first;
+    longint last;
+    bit     write;
+  } fault_t;
+
+  fault_t faults[$];
+  longint forced_rows[int] = '{20: 11, 25: 13, 30: 17, 35: 19};
+
+  function automatic bit faulty(longint first, longint last, bit write);
+    foreach (faults[k]) begin
+      if (faults[k].write == write && first <= faults[k].last && last >= faults[k].first)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // One index position of a job
+  typedef struct {
+    bwd_t entry;
+    bit   update;
+  } position_t;
+
+  position_t last_positions[$];
+
+  // Send one job, then apply the reference updates before its stop and check its record.
+  // Expected status and stop: exact gives the stop in advance, otherwise the record decides it
+  // within the kinds allowed.
+  task automatic run_job(string name, int bags, int max_len, int hot, int oob_at, int err_at,
+                         int abort_at, status_e expect_status, bit exact);
+    position_t positions[$];
     longint start;
-    @(negedge clk);
-    start = cycle;
+    int sent = 0;
+    int stop_bag = bags;
+    int stop_pos = 0;
+    int applied = 0;
+    bit expect_zeroed = 1'b0;
+
+    // Build the batch
     for (int b = 0; b < bags; b++) begin
       int len;
-      len = $urandom_range(0, max_len);
+      len = $urandom_range((b == 7) ? 1 : 0, max_len);
       if (len == 0) begin
-        bwd = '0;
-        bwd.kind = BwdEmpty;
-        bwd.bag = b;
-        bwd.bag_last = 1'b1;
-        bwd_valid = 1'b1;
-        while (!bwd_ready) @(negedge clk);
-        @(negedge clk);
+        position_t empty;
+        empty.entry = '0;
+        empty.entry.kind = BwdEmpty;
+        empty.entry.bag = b;
+        empty.entry.bag_last = 1'b1;
+        empty.update = 1'b0;
+        positions.push_back(empty);
       end
       for (int p = 0; p < len; p++) begin
+        position_t position;
         longint index;
         index = ($urandom_range(0, 99) < hot) ? 3 : $urandom_range(0, Rows - 1);
-        bwd = '0;
-        bwd.kind = BwdIndex;
-        bwd.bag = b;
-        bwd.pos = p;
-        bwd.bag_last = (p == len - 1);
-        bwd.count = len;
-        bwd.index = index;
-        bwd.weight = f_value($urandom_range(1, 16));
-        apply_update(b, index, bwd.weight, len);
-        positions++;
-        bwd_valid = 1'b1;
-        while (!bwd_ready) @(negedge clk);
-        @(negedge clk);
+        position.entry = '0;
+        position.entry.kind = BwdIndex;
+        position.entry.bag = b;
+        position.entry.pos = p;
+        position.entry.bag_last = (p == len - 1);
+        position.entry.count = len;
+        position.entry.index = index;
+        position.entry.weight = f_value($urandom_range(1, 16));
+        position.update = 1'b1;
+        if ($urandom_range(0, 19) == 0) begin
+          position.entry.index = 64'hFFFF_FFFF_0000_0001;
+          position.update = 1'b0;
+        end else if ($urandom_range(0, 19) == 0 && !job_table[0].desc.bounds_abort) begin
+          position.entry.index = Rows + 5;
+          position.update = 1'b0;
+          expect_zeroed = !job_table[0].desc.bounds_abort;
+        end
+        if (forced_rows.exists(positions.size())) begin
+          position.entry.index = forced_rows[positions.size()];
+          position.update = 1'b1;
+        end
+        if (b == 7 && p == 0) begin
+          position.entry.index = 5;
+          position.update = 1'b1;
+        end
+        if (oob_at >= 0 && positions.size() == oob_at) begin
+          position.entry.index = Rows;
+          position.update = 1'b0;
+        end
+        if (err_at >= 0 && positions.size() == err_at) begin
+          position.entry.err = 1'b1;
+          position.update = 1'b0;
+        end
+        positions.push_back(position);
       end
-      bwd_valid = 1'b0;
+    end
+
+    // Send it, with an abort when the given position is sent
+    @(negedge clk);
+    start = cycle;
+    foreach (positions[k]) begin
+      if (abort_at >= 0 && k == abort_at) begin
+        abort[0] = 1'b1;
+      end
+      bwd = positions[k].entry;
+      bwd_valid = 1'b1;
+      while (!bwd_ready) @(negedge clk);
+      @(negedge clk);
+      abort[0] = 1'b0;
+      sent++;
     end
     bwd = '0;
     bwd.kind = BwdEnd;
@@ -320,32 +391,126 @@ module tb_update #(
     while (!done_valid) begin
       @(negedge clk);
       if (cycle - start > Watchdog) begin
-        $error("job did not complete");
+        $error("%s: job did not complete", name);
         errors++;
         return;
       end
     end
-    if (done.status != StatusOk || done.bags != bags) begin
-      $error("done: status %0h bags %0d, expected 0 and %0d", done.status, done.bags, bags);
+
+    // Check the record, and that nothing is left in flight
+    if (reads.size() != 0 || cmds.size() != 0 || resps.size() != 0) begin
+      $error("%s: done with %0d reads, %0d writes and %0d responses outstanding", name,
+             reads.size(), cmds.size(), resps.size());
       errors++;
     end
+    if (done.status != expect_status) begin
+      $error("%s: status %0h, expected %0h", name, done.status, expect_status);
+      errors++;
+    end
+    if (expect_status == StatusOk) begin
+      if (done.bags != bags || done.error_bag != 0 || done.error_pos != 0) begin
+        $error("%s: bags %0d error bag %0d pos %0d, expected %0d, 0, 0", name, done.bags,
+               done.error_bag, done.error_pos, bags);
+        errors++;
+      end
+    end else begin
+      stop_bag = done.error_bag;
+      stop_pos = done.error_pos;
+      if (done.bags != done.error_bag) begin
+        $error("%s: bags %0d with error bag %0d", name, done.bags, done.error_bag);
+        errors++;
+      end
+    end
+    if (exact && (oob_at >= 0 || err_at >= 0)) begin
+      int at;
+      at = (oob_at >= 0) ? oob_at : err_at;
+      if (done.error_bag != positions[at].entry.bag || done.error_pos != positions[at].entry.pos) begin
+        $error("%s: stop at bag %0d pos %0d, expected bag %0d pos %0d", name, done.error_bag,
+               done.error_pos, positions[at].entry.bag, positions[at].entry.pos);
+        errors++;
+      end
+    end
+    if (done.zeroed != (expect_zeroed && (expect_status == StatusOk))) begin
+      if (expect_status == StatusOk) begin
+        $error("%s: zeroed %0d, expected %0d", name, done.zeroed, expect_zeroed);
+        errors++;
+      end
+    end
+
+    // Apply the reference updates before the stop, or take the memory as is
+    foreach (positions[k]) begin
+      bwd_t e;
+      e = positions[k].entry;
+      if (positions[k].update && ({e.bag, e.pos} < {32'(stop_bag), 32'(stop_pos)})) begin
+        apply_update(int'(e.bag), longint'(e.index), e.weight, int'(e.count));
+        applied++;
+      end
+    end
     @(negedge clk);
-    $display("[job] %0d bags, %0d positions in %0d cycles", bags, positions, cycle - start);
+    $display("[%s] %0d positions, %0d updates applied, status %0h at bag %0d pos %0d, %0d cycles",
+             name, sent, applied, done.status, done.error_bag, done.error_pos, cycle - start);
+    if (exact) check_images(name);
+    ref_mem = mem;
+    last_positions = positions;
   endtask
 
+  // The stop must be the first update in batch order of a row in the given range
+  task automatic check_first_index(longint first_row, longint last_row);
+    foreach (last_positions[k]) begin
+      if (last_positions[k].update && last_positions[k].entry.index >= first_row &&
+          last_positions[k].entry.index <= last_row) begin
+        if (done.error_bag != last_positions[k].entry.bag ||
+            done.error_pos != last_positions[k].entry.pos) begin
+          $error(
+              "stop at bag %0d pos %0d, the first update of rows %0d to %0d is at bag %0d pos %0d",
+              done.error_bag, done.error_pos, first_row, last_row, last_positions[k].entry.bag,
+              last_positions[k].entry.pos);
+          errors++;
+        end
+        return;
+      end
+    end
+    $error("rows %0d to %0d are not in the batch", first_row, last_row);
+    errors++;
+  endtask
+
+  // The stop must be the first update of a bag whose gradient row touches the failing beat
+  task automatic check_first_gradient(longint fault);
+    longint beat_first;
+    beat_first = fault & ~longint'(63);
+    foreach (last_positions[k]) begin
+      longint row_first;
+      row_first = longint'(GradBase) + longint'(last_positions[k].entry.bag) * GradStride;
+      if (last_positions[k].update && row_first <= beat_first + 63 &&
+          row_first + 4 * Dim - 1 >= beat_first) begin
+        if (done.error_bag != last_positions[k].entry.bag ||
+            done.error_pos != last_positions[k].entry.pos) begin
+          $error("stop at bag %0d pos %0d, expected bag %0d pos %0d", done.error_bag,
+                 done.error_pos, last_positions[k].entry.bag, last_positions[k].entry.pos);
+          errors++;
+        end
+        return;
+      end
+    end
+    $error("no update reads the failing gradient beat");
+    errors++;
+  endtask
+
+
   // Compare the table and state images
-  task automatic check_images();
+  task automatic check_images(string name);
     int mismatches = 0;
     foreach (ref_mem[a]) begin
       if (!mem.exists(a) || mem[a] !== ref_mem[a]) begin
         if (mismatches < 8) begin
-          $error("byte at %0h is %0h, expected %0h", a, mem.exists(a) ? mem[a] : 8'hxx, ref_mem[a]);
+          $error("%s: byte at %0h is %0h, expected %0h", name, a, mem.exists(a) ? mem[a] : 8'hxx,
+                 ref_mem[a]);
         end
         mismatches++;
       end
     end
     errors += mismatches;
-    $display("[images] %0d bytes compared, %0d differ", ref_mem.size(), mismatches);
+    if (mismatches != 0) $error("%s: %0d of %0d bytes differ", name, mismatches, ref_mem.size());
   endtask
 
   initial begin
@@ -383,9 +548,52 @@ module tb_update #(
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
-    run_job(12, 6, 30);
-    run_job(40, 12, 10);
-    check_images();
+    // Clean jobs, padding and the zero policy
+    job_table[0].desc.pad_en = 1'b1;
+    job_table[0].desc.pad_index = 64'hFFFF_FFFF_0000_0001;
+    job_table[0].desc.index64 = 1'b1;
+    run_job("clean", 12, 6, 30, -1, -1, -1, StatusOk, 1'b1);
+    run_job("clean_long", 40, 12, 10, -1, -1, -1, StatusOk, 1'b1);
+    run_job("hot_row", 6, 40, 80, -1, -1, -1, StatusOk, 1'b1);
+
+    // Stops found in batch order: every update before the stop and none after
+    job_table[0].desc.bounds_abort = 1'b1;
+    run_job("bounds_abort", 30, 8, 20, 57, -1, -1, StatusOutOfRange, 1'b1);
+    job_table[0].desc.bounds_abort = 1'b0;
+    run_job("index_error", 30, 8, 20, -1, 41, -1, StatusReadError, 1'b1);
+    run_job("abort", 30, 8, 20, -1, -1, 70, StatusAborted, 1'b1);
+
+    // Read and write errors: the record names the earliest failing position
+    faults.push_back('{first: longint'(TableBase) + 11 * RowStride,
+                     last: longint'(TableBase) + 11 * RowStride, write: 1'b0});
+    run_job("row_read_error", 30, 8, 0, -1, -1, -1, StatusReadError, 1'b0);
+    check_first_index(11, 11);
+    faults.delete();
+    faults.push_back('{first: longint'(TableBase) + 13 * RowStride,
+                     last: longint'(TableBase) + 13 * RowStride, write: 1'b1});
+    run_job("row_write_error", 30, 8, 0, -1, -1, -1, StatusWriteError, 1'b0);
+    check_first_index(13, 13);
+    faults.delete();
+    faults.push_back('{first: longint'(GradBase) + 7 * GradStride,
+                     last: longint'(GradBase) + 7 * GradStride, write: 1'b0});
+    run_job("grad_read_error", 30, 8, 0, -1, -1, -1, StatusReadError, 1'b0);
+    check_first_gradient(longint'(GradBase) + 7 * GradStride);
+    faults.delete();
+    if (Adagrad) begin
+      faults.push_back('{first: longint'(StateBase) + 4 * 17, last: longint'(StateBase) + 4 * 17,
+                       write: 1'b0});
+      run_job("state_read_error", 30, 8, 0, -1, -1, -1, StatusReadError, 1'b0);
+      check_first_index(16, 31);
+      faults.delete();
+      faults.push_back('{first: longint'(StateBase) + 4 * 19, last: longint'(StateBase) + 4 * 19,
+                       write: 1'b1});
+      run_job("state_write_error", 30, 8, 0, -1, -1, -1, StatusWriteError, 1'b0);
+      check_first_index(19, 19);
+      faults.delete();
+    end
+
+    // A clean job after the errors
+    run_job("clean_after", 20, 8, 10, -1, -1, -1, StatusOk, 1'b1);
 
     if (errors == 0) $display("PASS: update unit");
     else $error("FAIL: update unit, %0d errors", errors);

@@ -17,5 +17,7 @@ rtl/update/cur_update_sum.sv
 rtl/update/cur_update_rate.sv
 rtl/update/cur_update_hazard.sv
 rtl/update/cur_update_ctl_front.sv
+rtl/update/cur_update_ctl_read.sv
+rtl/update/cur_update_ctl_write.sv
 rtl/update/cur_update.sv
 dv/unit/update/tb_update.sv
