@@ -49,8 +49,18 @@ module cur_update_grad #(
   localparam int unsigned BankWords = GradLines / Banks;
   localparam int unsigned BankAddrW = GradLineW - 1;
   localparam int unsigned Ports = 2;
+  localparam int unsigned WaitDepth = 2;
   localparam int unsigned PendDepth = 2;
   localparam logic [FpW-1:0] One = 32'h3F80_0000;
+
+  typedef struct packed {
+    logic [JobW-1:0]       job;
+    logic [BagW-1:0]       bag;
+    logic [AddrW-1:0]      addr;
+    logic [PageBits:0]     end_byte;
+    logic [LineCountW-1:0] lines;
+    logic [LenW-1:0]       divisor;
+  } waiting_t;
 
   typedef struct packed {
     logic [GradSlotW-1:0] slot;
@@ -61,47 +71,76 @@ module cur_update_grad #(
   } pend_t;
 
   // Slot table
-  logic  [ GradSlots-1:0][ GradLineW-1:0] base_q;
-  logic  [ GradSlots-1:0][LineCountW-1:0] count_q;
-  logic  [ GradSlots-1:0]                 err_q;
-  logic  [ GradSlots-1:0][       FpW-1:0] scale_q;
-  logic  [ GradSlots-1:0]                 freed_q;
+  logic     [GradSlots-1:0][ GradLineW-1:0] base_q;
+  logic     [GradSlots-1:0][LineCountW-1:0] count_q;
+  logic     [GradSlots-1:0]                 err_q;
+  logic     [GradSlots-1:0][       FpW-1:0] scale_q;
+  logic     [GradSlots-1:0]                 freed_q;
 
   // Slot order: allocated, received, scaled, offered and reclaimed, each counted in load order
-  logic  [  SlotPtrW-1:0]                 alloc_ptr_q;
-  logic  [  SlotPtrW-1:0]                 recv_ptr_q;
-  logic  [  SlotPtrW-1:0]                 scale_ptr_q;
-  logic  [  SlotPtrW-1:0]                 ready_ptr_q;
-  logic  [  SlotPtrW-1:0]                 reclaim_ptr_q;
-  logic  [ GradLineW-1:0]                 line_ptr_q;
-  logic  [     UsedW-1:0]                 lines_used_q;
+  logic     [ SlotPtrW-1:0]                 alloc_ptr_q;
+  logic     [ SlotPtrW-1:0]                 recv_ptr_q;
+  logic     [ SlotPtrW-1:0]                 scale_ptr_q;
+  logic     [ SlotPtrW-1:0]                 ready_ptr_q;
+  logic     [ SlotPtrW-1:0]                 reclaim_ptr_q;
+  logic     [GradLineW-1:0]                 line_ptr_q;
+  logic     [    UsedW-1:0]                 lines_used_q;
 
-  // Accept a load when a slot and its lines are free
-  logic  [      DimW-1:0]                 load_dim;
-  logic  [LineCountW-1:0]                 load_lines;
-  logic                                   load_mean;
-  logic                                   slot_room;
-  logic                                   line_room;
-  logic                                   pend_room;
-  logic                                   load_fire;
-  logic  [ GradSlotW-1:0]                 alloc_slot;
-  pend_t                                  pend_in;
+  // Take loads into a short queue, with their line count, page end and divisor
+  logic     [     DimW-1:0]                 load_dim;
+  waiting_t                                 load_entry;
+  logic                                     waiting_valid;
+  waiting_t                                 waiting;
+  logic                                     load_fire;
 
   assign load_dim = job_table_i[JobIdxW'(load_i.job)].desc.dim;
-  assign load_lines = LineCountW'((DimW'(load_dim) + DimW'(UpdLanes - 1)) >> $clog2(UpdLanes));
-  assign load_mean = job_table_i[JobIdxW'(load_i.job)].desc.pool == PoolMean;
+  assign load_entry.job = load_i.job;
+  assign load_entry.bag = load_i.bag;
+  assign load_entry.addr = load_i.addr;
+  assign load_entry.end_byte = {1'b0, load_i.addr[PageBits-1:0]} +
+      (PageBits + 1)'({load_dim, 2'b00}) - 1'b1;
+  assign load_entry.lines = LineCountW'((DimW'(load_dim) + DimW'(UpdLanes - 1)) >> $clog2(
+      UpdLanes
+  ));
+  assign load_entry.divisor = (job_table_i[JobIdxW'(load_i.job)].desc.pool == PoolMean) ?
+      load_i.count : LenW'(1);
+
+  cur_fifo #(
+      .data_t(waiting_t),
+      .Depth (WaitDepth)
+  ) u_waiting (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (load_valid_i),
+      .in_ready_o (load_ready_o),
+      .in_data_i  (load_entry),
+      .out_valid_o(waiting_valid),
+      .out_ready_i(load_fire),
+      .out_data_o (waiting),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Allocate a slot and its lines when both are free
+  logic                   slot_room;
+  logic                   line_room;
+  logic                   pend_room;
+  logic  [LineCountW-1:0] load_lines;
+  logic  [ GradSlotW-1:0] alloc_slot;
+  pend_t                  pend_in;
+
+  assign load_lines = waiting.lines;
   assign slot_room = (alloc_ptr_q - reclaim_ptr_q) != SlotPtrW'(GradSlots);
   assign line_room = (lines_used_q + UsedW'(load_lines)) <= UsedW'(GradLines);
-  assign load_ready_o = slot_room && line_room && pend_room;
-  assign load_fire = load_valid_i && load_ready_o;
+  assign load_fire = waiting_valid && slot_room && line_room && pend_room;
   assign alloc_slot = alloc_ptr_q[GradSlotW-1:0];
 
   assign pend_in.slot = alloc_slot;
-  assign pend_in.job = load_i.job;
-  assign pend_in.bag = load_i.bag;
-  assign pend_in.addr = load_i.addr;
-  assign pend_in.end_byte = {1'b0, load_i.addr[PageBits-1:0]} + (PageBits + 1)'({load_dim, 2'b00}) -
-      1'b1;
+  assign pend_in.job = waiting.job;
+  assign pend_in.bag = waiting.bag;
+  assign pend_in.addr = waiting.addr;
+  assign pend_in.end_byte = waiting.end_byte;
 
   // Queue the reads of accepted loads
   logic  pend_valid;
@@ -207,7 +246,7 @@ module cur_update_grad #(
     end else begin
       div_valid_q <= load_fire;
       if (load_fire) begin
-        div_count_q <= load_mean ? load_i.count : LenW'(1);
+        div_count_q <= waiting.divisor;
       end
     end
   end
