@@ -28,6 +28,14 @@ class Table:
     def row_addr(self, index):
         return (self.base + index * self.stride) & m.ADDR_MASK
 
+    def watch(self, s, states=()):
+        """Check that no read of a row (or of the given rows' state lines) overtakes a write to it."""
+        assert self.base % m.LINE == 0 and self.stride % m.LINE == 0 and self.size <= self.stride
+        log = write_log(s)
+        log.watch(self.base, self.base + self.rows * self.stride - 1)
+        for i in states:
+            log.watch(self.state_base + 4 * i, self.state_base + 4 * i + 3)
+
     @contextlib.contextmanager
     def keep(self, mem, rows, states):
         """Let a job place its data, then put back the rows and state words placed before."""
@@ -114,6 +122,7 @@ class WriteLog:
     def __init__(self):
         self.jobs = []          # [mode, record address, slot, bags]
         self.segments = {}      # address: [length, open, initial bytes, [(job, bag, pos, bytes)]]
+        self.watched = []       # (first, last) of ranges whose reads must wait for earlier writes
 
     def job(self, mode, bags):
         self.jobs.append([mode, 0, 0, bags])
@@ -147,7 +156,18 @@ class WriteLog:
     def prefix(self, job):
         self.jobs[job][0] = MODE_PREFIX
 
-    def dump(self, path):
+    def watch(self, first, last):
+        """Reads of these bytes must not start while a write to their lines awaits its response.
+
+        Use it only where no other data shares those lines."""
+        self.watched.append((first, last))
+
+    def dump(self, workdir):
+        if self.watched:
+            with open(os.path.join(workdir, "hazard.txt"), "w") as f:
+                for first, last in self.watched:
+                    f.write(f"{first:x} {last:x}\n")
+        path = os.path.join(workdir, "wlog.txt")
         ordered = sorted(self.segments.items())
         for (a, sa), (b, _) in zip(ordered, ordered[1:]):
             if a + sa[0] > b:
@@ -169,7 +189,7 @@ def write_log(s):
 
         def finish_with_log(workdir):
             finish(workdir)
-            s.write_log.dump(os.path.join(workdir, "wlog.txt"))
+            s.write_log.dump(workdir)
         s.finish = finish_with_log
     return s.write_log
 
