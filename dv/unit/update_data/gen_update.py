@@ -173,7 +173,8 @@ def main():
         special = 0.0 if args.mode == "rate" else 0.1
         if tie:
             sign = rng.integers(0, 2, dim, dtype=np.uint16) << 15
-            values = (sign | (0x3F80 + rng.integers(1, 128, dim, dtype=np.uint16))).astype(np.uint16)
+            near_one = 0x3F80 + rng.integers(1, 128, dim, dtype=np.uint16)
+            values = (sign | near_one).astype(np.uint16)
             mem[addr:addr + size] = np.frombuffer(values.tobytes(), dtype=np.uint8)
             v = (values.astype(np.uint32) << 16).view(np.float32)
         elif bf16:

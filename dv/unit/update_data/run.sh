@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Gradient buffer and row path unit tests: random scenarios, then full-rate runs
-set -u
+set -u -o pipefail
 cd "$(dirname "$0")/../../.."
 
 OUT=build/update-data
@@ -31,7 +31,8 @@ run() {
   log="$dir/sim.log"
   mkdir -p "$dir"
   echo "update_data: $name"
-  if ! "$PY" dv/unit/update_data/gen_update.py --seed "$seed" --out "$dir" $gen | sed 's/^/  /'; then
+  if ! "$PY" dv/unit/update_data/gen_update.py --seed "$seed" --out "$dir" $gen |
+    sed 's/^/  /'; then
     echo "update_data: $name model failed"
     failed=1
     return
@@ -60,8 +61,9 @@ run random5 5 "--dims 1,2,15,16,17,31,33,1023" "+gap=20 +stall=40"
 run slots 8 "--dims 1,2,3,16,17,1,5,9 --loads 160 --rows 320" "+gap=10 +stall=50"
 
 # Full rate: no gaps and no backpressure, with the ordered sum reading beside the rows
-run rate1024 6 "--mode rate --dims 1024 --loads 4 --rows 64" "+gap=0 +stall=0 +latency=8 +min_rate=95"
-run rate16 7 "--mode rate --dims 16 --loads 8 --rows 400" "+gap=0 +stall=0 +latency=8 +min_rate=95"
+FULL="+gap=0 +stall=0 +latency=8 +min_rate=95"
+run rate1024 6 "--mode rate --dims 1024 --loads 4 --rows 64" "$FULL"
+run rate16 7 "--mode rate --dims 16 --loads 8 --rows 400" "$FULL"
 
 if [ "$failed" -eq 0 ]; then
   echo "PASS: update_data unit tests"

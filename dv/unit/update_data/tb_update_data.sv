@@ -26,7 +26,7 @@ module tb_update_data;
   localparam int unsigned ExpLines = 1 << 14;
   localparam int unsigned SumCredits = 8;
   localparam longint unsigned WatchdogCycles = 400_000;
-  localparam int unsigned ReportErrors = 400;
+  localparam int unsigned ReportErrors = 20;
 
   class load_c;
     int               job;
@@ -445,16 +445,14 @@ module tb_update_data;
               rd.row_first != want.row_first || rd.row_last != want.row_last ||
               rd.job != JobW'(l.job) || rd.bag != l.bag) begin
             fail($sformatf(
-                 "gradient read %0d.%0d: got addr %h len %0d offset %0d first %b last %b, want addr %h beats %0d offset %0d",
+                 "read %0d.%0d: addr %h len %0d offset %0d, want %h %0d %0d",
                  grad_read_load,
                  grad_read_piece,
                  rd.addr,
                  rd.len,
                  rd.offset,
-                 rd.row_first,
-                 rd.row_last,
                  want.addr,
-                 want.beats,
+                 want.beats - 1,
                  want.offset
                  ));
           end
