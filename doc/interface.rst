@@ -301,7 +301,7 @@ as a row read above (64-byte lines of one 4 KB page per read, ARSIZE 6, INCR):
      - When
    * - gradient row of bag b
      - 4D bytes at gradient base + b x gradient stride
-     - once per bag, before the bag's first update, and only for a bag with at least one index that updates
+     - once per bag, before the bag's first update, and only for a bag with at least one index that updates (after a stop, also for a bag whose updates had entered the hazard table)
    * - table row of index i
      - 4D (FP32) or 2D (BF16) bytes at table base + i x row stride
      - once per update
@@ -942,8 +942,13 @@ and 0x100 share an entry. An update whose entry is busy waits in a store of 64
 parked updates behind the update that holds the entry, and later updates of
 other entries go on. Two rows that share an entry are serialized like one row,
 which changes timing only. While the parked store is full the index stream
-waits. A backward job completes when every write response
-has arrived.
+waits. A backward job completes when every read and write that it issued has
+been answered.
+
+Rows, state words and gradient rows of one backward job must not share bytes
+(for example a row stride below the row size). Where they do, the values of the
+shared bytes after the job are not specified, because updates of different
+rows are not ordered.
 
 Errors
 ======
@@ -1015,8 +1020,9 @@ Backward errors
 ---------------
 
 A backward job stops at an index position p, and the record gives the bag and
-position of p, with bags emitted equal to the number of bags whose every
-update was applied. A job without an error gives bags emitted = B.
+position of p. A job without an error gives bags emitted = B. After a stop
+under the abort policy, an offset error or a software abort, bags emitted is
+the bag of p. After a read or write error it is not specified.
 
 * An out-of-range index under the abort policy (0x04) is found in batch order
   before any update of it starts. Every update before p is applied and none at
@@ -1032,9 +1038,11 @@ update was applied. A job without an error gives bags emitted = B.
   a write error (0x07) on its row or state write, stops the index stream. The
   block issues nothing new, collects the responses of the reads and writes it
   has issued and then completes. Updates of other positions that were already
-  issued may have been applied, and the rows and state words that the batch
-  names are not specified. Rows that the batch does not name are unchanged. If
-  several accesses fail, p is the earliest of them in batch order. A gradient
+  issued may have been applied, updates that waited behind a busy row are
+  dropped, and the rows and state words that the batch names are not
+  specified. Rows that the batch does not name are unchanged. If several
+  accesses fail, p is the earliest of them in batch order. A row read that was
+  issued before the stop is still written back. A gradient
   read error belongs to the first position of its bag that updates.
 
 Ring errors
