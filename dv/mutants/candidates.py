@@ -4,7 +4,20 @@ import re
 import sys
 from pathlib import Path
 
-UNITS = ["regs", "idx", "split", "gather", "rob", "reduce", "arith", "merge", "post", "out"]
+# Files of each unit, matched in this order; a file belongs to the first unit that lists it
+UNITS = {
+    "regs": ["rtl/regs/*.sv"],
+    "idx": ["rtl/idx/*.sv"],
+    "split": ["rtl/split/*.sv"],
+    "gather": ["rtl/gather/*.sv"],
+    "rob": ["rtl/rob/*.sv"],
+    "reduce": ["rtl/reduce/*.sv"],
+    "update": ["rtl/update/*.sv", "rtl/arith/cur_fp_div.sv", "rtl/arith/cur_fp_sqrt.sv"],
+    "arith": ["rtl/arith/*.sv"],
+    "merge": ["rtl/merge/*.sv"],
+    "post": ["rtl/post/*.sv"],
+    "out": ["rtl/out/*.sv"],
+}
 
 # Fixed operator list, tried in this order; the first that applies to a line is its fault
 OPERATORS = [
@@ -62,8 +75,11 @@ def lines_of(path):
 
 def main():
     root = Path(sys.argv[1] if len(sys.argv) > 1 else ".")
-    for unit in UNITS:
-        for path in sorted((root / "rtl" / unit).glob("*.sv")):
+    seen = set()
+    for unit, patterns in UNITS.items():
+        paths = sorted({path for pattern in patterns for path in root.glob(pattern)} - seen)
+        seen.update(paths)
+        for path in paths:
             for number, kind, name, old, new in lines_of(path):
                 rel = path.relative_to(root)
                 print(f"{unit}\t{rel}\t{number}\t{kind}\t{name}\t{old.strip()}\t{new.strip()}")

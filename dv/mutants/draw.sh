@@ -1,13 +1,16 @@
 #!/usr/bin/env bash
 # Draw mutant lines once with shuf and add them to the table; earlier rows are never redrawn
+# MUTANT_DRAW_UNITS limits a draw to the named units, MUTANT_DRAW_FILES to paths matching an extended regex
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 control=${1:-15}
 data=${2:-15}
 seed=${MUTANT_SEED:-curassow-sls}
+units=${MUTANT_DRAW_UNITS:-all}
+files=${MUTANT_DRAW_FILES:-.}
 table=dv/mutants/mutants.tsv
-work=build/mutants
+work=${MUTANT_WORK:-build/mutants}
 mkdir -p "$work"
 
 # List candidate lines, leaving out those already in the table
@@ -22,7 +25,10 @@ else
   : > "$work/taken.tsv"
 fi
 awk -F'\t' 'FILENAME == ARGV[1] {taken[$1 "\t" $2] = 1; next} !(($2 "\t" $3) in taken)' \
-  "$work/taken.tsv" "$work/candidates.tsv" > "$work/free.tsv"
+  "$work/taken.tsv" "$work/candidates.tsv" |
+  awk -F'\t' -v units=" $units " -v files="$files" \
+    '(units == " all " || index(units, " " $1 " ")) && $2 ~ files' > "$work/free.tsv"
+echo "draw: $(wc -l < "$work/free.tsv") free lines in units: $units"
 
 # Draw each class with a fixed random source
 for spec in "control:$control" "data:$data"; do
@@ -32,10 +38,20 @@ for spec in "control:$control" "data:$data"; do
   awk -F'\t' -v c="$class" '$4 == c' "$work/free.tsv" |
     shuf -n "$count" --random-source=<(yes "$seed-$class") |
     while IFS=$'\t' read -r unit file line kind operator old new; do
-      case $unit in
-        arith | reduce) test=unit:reduce ;;
-        merge) test=unit:merge ;;
-        regs) test=sum_two_rings ;;
+      # Pick the test by unit, and by file within the training units
+      case $unit:$file in
+        update:*/cur_fp_div.sv | update:*/cur_fp_sqrt.sv | update:*/cur_update_rate.sv | \
+          update:*/cur_update_sum.sv | update:*/cur_update_delay.sv) test=unit:update_arith ;;
+        update:*/cur_update_grad.sv | update:*/cur_update_row.sv | update:*/cur_update_align.sv | \
+          update:*/cur_update_queue.sv) test=unit:update_data ;;
+        update:*/cur_update_hazard.sv) test=unit:hazard ;;
+        update:*) test=unit:update ;;
+        idx:*/cur_idx_bwd.sv) test=unit:idx_bwd ;;
+        out:*/cur_out_axi*.sv)
+          if [ "$kind" = data ]; then test=train_formats@train; else test=train_write_backpressure@train; fi ;;
+        arith:* | reduce:*) test=unit:reduce ;;
+        merge:*) test=unit:merge ;;
+        regs:*) test=sum_two_rings ;;
         *) test=sum_random_a ;;
       esac
       printf 'm%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' \
