@@ -33,9 +33,9 @@ module tb_axi_wr #(
     longint         due;
   } bresp_t;
 
-  burst_t      bursts         [     $];
-  bresp_t      bresps         [     $];
-  bit          busy           [1<<IdW];
+  burst_t      bursts               [     $];
+  bresp_t      bresps               [     $];
+  bit          busy                 [1<<IdW];
   longint      cycle = 0;
   int unsigned since_reset;
 
@@ -44,6 +44,8 @@ module tb_axi_wr #(
   longint      beat_count = 0;
   longint      b_count = 0;
   longint      err_count = 0;
+  int unsigned outstanding = 0;
+  int unsigned peak_outstanding = 0;
 
   // Burst in progress: an AW accepted and its last W beat not yet
   function automatic bit mid_burst();
@@ -83,6 +85,7 @@ module tb_axi_wr #(
       bursts.delete();
       bresps.delete();
       foreach (busy[i]) busy[i] = 1'b0;
+      outstanding = 0;
       rsp_o       <= '0;
       since_reset <= 0;
     end else begin
@@ -94,6 +97,7 @@ module tb_axi_wr #(
       if (rsp_o.b_valid && req_i.b_ready) begin
         busy[rsp_o.b.id] = 1'b0;
         b_count++;
+        outstanding--;
       end
 
       // Accept a burst
@@ -108,6 +112,8 @@ module tb_axi_wr #(
         busy[b.id] = 1'b1;
         bursts.push_back(b);
         aw_count++;
+        outstanding++;
+        if (outstanding > peak_outstanding) peak_outstanding = outstanding;
       end
 
       // Check that WVALID waits for its AW, which may be accepted in the same cycle

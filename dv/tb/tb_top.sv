@@ -76,6 +76,10 @@ module tb_top;
   function automatic longint write_bursts();
     return wr_mem.aw_count;
   endfunction
+
+  function automatic int unsigned write_peak();
+    return wr_mem.peak_outstanding;
+  endfunction
 `else
   // Device under test
   cur_sls_infer #(
@@ -104,6 +108,10 @@ module tb_top;
   endfunction
 
   function automatic longint write_bursts();
+    return 0;
+  endfunction
+
+  function automatic int unsigned write_peak();
     return 0;
   endfunction
 `endif
@@ -260,18 +268,6 @@ module tb_top;
     end
   end
 
-  // Index-port beats per bucket from the first index-port beat
-  longint first_index_beat = -1;
-  int unsigned index_bucket_beats[$];
-  always @(posedge clk) begin
-    if (rst_n && idx_rsp.r_valid && idx_req.r_ready) begin
-      if (first_index_beat < 0) first_index_beat = cycle;
-      while (index_bucket_beats.size() <= (cycle - first_index_beat) / BucketCycles)
-      index_bucket_beats.push_back(0);
-      index_bucket_beats[(cycle-first_index_beat)/BucketCycles]++;
-    end
-  end
-
   // Beats and busy span of each row port
   longint port_beats[Ports];
   longint port_first[Ports];
@@ -318,19 +314,6 @@ module tb_top;
     if (hi <= lo) return 0;
     for (int unsigned k = lo; k < hi; k++) sum += bucket_beats[k];
     return int'(sum * 100 / (longint'(Ports) * BucketCycles * (hi - lo)));
-  endfunction
-
-  // Index-port beat slots in use over the middle 80% of its read traffic
-  function automatic int unsigned index_slot_percent();
-    longint sum;
-    int unsigned lo;
-    int unsigned hi;
-    sum = 0;
-    lo  = index_bucket_beats.size() / 10;
-    hi  = index_bucket_beats.size() - index_bucket_beats.size() / 10;
-    if (hi <= lo) return 0;
-    for (int unsigned k = lo; k < hi; k++) sum += index_bucket_beats[k];
-    return int'(sum * 100 / (longint'(BucketCycles) * (hi - lo)));
   endfunction
 
   // Index-port beat slots in use over the middle 80% of its read traffic
@@ -607,7 +590,12 @@ module tb_top;
           forever begin
             @(negedge clk);
             if (a == 2 ? write_in_progress() : a == 0 ? desc_reads > desc_mark : cpl_writes > cpl_mark)
+            begin
+              $display("TB: %s in progress at cycle %0d",
+                       a == 2 ? "write burst" : a == 0 ? "descriptor read" : "completion write",
+                       cycle);
               break;
+            end
             if (cycle - start > longint'(b)) begin
               fail($sformatf(
                    "waited %0d cycles for a %s",
@@ -640,10 +628,12 @@ module tb_top;
     end
     $fclose(fd);
     repeat (10) @(posedge clk);
-    if (Cfg.training) dump_changes({image_dir, "/image.txt"});
+    if (Cfg.training) begin
+      dump_changes({image_dir, "/image.txt"});
+      $display("METRIC write_peak %0d", write_peak());
+    end
     $display("METRIC row_beats %0d", row_beats);
     $display("METRIC beat_slot_pct %0d", beat_slot_percent());
-    $display("METRIC index_slot_pct %0d", index_slot_percent());
     $display("METRIC index_slot_pct %0d", index_slot_percent());
     for (int p = 0; p < Ports; p++) begin
       $display("METRIC port%0d_beats %0d", p, port_beats[p]);

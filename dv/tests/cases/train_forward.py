@@ -49,6 +49,7 @@ def backpressure(s):
     """Slow write responses and ready gaps, so the write port runs out of outstanding bursts."""
     s.memory_timing(100, 600, ar_gap=10, r_gap=5, w_gap=10)
     s.write_timing(aw_gap=60, w_gap=60, b_min=1500, b_max=3000)
+    s.metrics["write_peak"] = dict(label="write bursts outstanding at most", op="report", unit="bursts")
     rows = 500
     jobs = []
     for dim, out_fmt in ((16, m.OUT_FP32), (300, m.OUT_BF16), (1023, m.OUT_FP32)):
