@@ -90,11 +90,42 @@ def write_error(s):
     s.submit(0, [third])
     s.expect_records(0, 1)
     s.read(ring_reg(0, ERR_BAG), 0)
+    s.write(ring_reg(0, IRQ_STATUS), 0x7)
+
+    # SLVERR on the second page of a row that straddles 4 KB, while ring 1 runs a clean job
+    s.setup_ring(1, desc_size=4, cpl_size=4)
+    wide = _output_at(s, s.job(bags=random_bags(s.rng, 8, 1, 6, rows), dim=1023, rows=rows), 0x9, 200)
+    start = m.pooled_row_addr(wide, 3)
+    page = (start | (PAGE - 1)) + 1
+    s.write_error(page + 128, page + 128, resp=2)
+    s.submit(1, [s.job(bags=random_bags(s.rng, 60, 0, 20, rows), dim=96, rows=rows)])
+    slot = s.rings[0].tail
+    results = s.submit(0, [wide])
+    assert start + 4092 > page + 192 and results[0].error_bag == 3, "error not on the second page"
+    s.expect_records(0, 1)
+    s.expect_records(1, 1)
+    s.read(ring_reg(0, ERR_STATUS), (slot << 16) | m.ST_WRITE_ERROR)
+    s.read(ring_reg(0, ERR_BAG), 3)
+    s.read(ring_reg(1, IRQ_STATUS), 0x0, 0x2)
     s.slverr_clear()
     s.submit(0, [_output_at(s, s.job(bags=random_bags(s.rng, 16, 0, 20, rows), dim=64, rows=rows),
                             0x40, 0)])
     s.expect_records(0, 1)
     s.check_stream_done()
+
+
+def high_output(s):
+    """Pooled rows near the top of the 64-bit address space, so every AWADDR bit counts."""
+    busy_memory(s)
+    rows = 200
+    jobs = []
+    for k, (dim, out_fmt) in enumerate(((8, m.OUT_FP32), (700, m.OUT_FP16), (1023, m.OUT_FP32))):
+        job = s.job(bags=random_bags(s.rng, 10, 0, 15, rows), dim=dim, rows=rows, out_fmt=out_fmt)
+        size = dim * m.out_elem_bytes(out_fmt)
+        job.out_stride = size + 2 * k + 1
+        job.out_base = (0xFFFF_FFF0_0000_0000 | (0x5A5A_5 << 12 * k)) + 0x3 + PAGE * k
+        jobs.append(job)
+    run_jobs(s, jobs)
 
 
 def reset_mid_write(s):
@@ -168,6 +199,8 @@ TESTS = [
          doc="write responses after 1,500 to 3,000 cycles with AWREADY and WREADY gaps"),
     dict(name="train_write_error", builds=TRAIN, seed=103, build=write_error,
          doc="SLVERR and DECERR on pooled-row writes: status 0x07 at the failed bag, next job exact"),
+    dict(name="train_high_output", builds=TRAIN, seed=107, build=high_output,
+         doc="pooled rows at 64-bit addresses near the top, odd base and stride"),
     dict(name="train_reset_mid_write", builds=TRAIN, seed=104, build=reset_mid_write,
          doc="reset between AW and the last W beat, APB read in the first cycle after"),
     dict(name="train_compare_builds", builds=["train_smallest", "train_largest"], seed=105,
