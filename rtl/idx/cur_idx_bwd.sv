@@ -29,12 +29,14 @@ module cur_idx_bwd #(
   /* verilator lint_off PINCONNECTEMPTY */
 
   localparam int unsigned Streams = 2;
-  localparam int unsigned DataBeats = 32;
+  localparam int unsigned DataBeats = 128;
+  localparam int unsigned DataAddrW = $clog2(DataBeats);
+  localparam int unsigned OutBeats = 4;
   localparam int unsigned MaxBurst = 16;
   localparam int unsigned CreditW = $clog2(DataBeats + 1);
   localparam int unsigned BytesW = LenW + 3;
   localparam int unsigned IssueDepth = 4;
-  localparam int unsigned PassDepth = 32;
+  localparam int unsigned PassDepth = 64;
   localparam int unsigned OutDepth = 4;
   localparam logic [2:0] Size16 = 3'd4;
 
@@ -45,15 +47,21 @@ module cur_idx_bwd #(
     PassEnd   = 2'd3
   } pass_e;
 
-  // One walk over a bag's positions, or an entry without reads
+  // One walk over a bag's positions, or an entry without reads. An END entry carries its status in
+  // the low bits of len, which keeps the pass FIFO at 64 bits a word.
   typedef struct packed {
     pass_e           kind;
     logic [JobW-1:0] job;
     logic [BagW-1:0] bag;
-    logic [1:0]      start;   // low bits of the first position
+    logic [1:0]      start;  // low bits of the first position
     logic [LenW-1:0] len;
-    status_e         status;
   } pass_t;
+
+  // One buffered read beat
+  typedef struct packed {
+    logic                err;
+    logic [IdxDataW-1:0] data;
+  } data_beat_t;
 
   // Byte range of one stream's reads for a pass
   typedef struct packed {
@@ -101,13 +109,12 @@ module cur_idx_bwd #(
   assign bag_desc = job_desc(job_table_i, bag_i.job);
 
   always_comb begin
-    g0_pass        = '0;
-    g0_pass.job    = bag_i.job;
-    g0_pass.bag    = bag_i.bag;
-    g0_pass.start  = bag_i.start[1:0];
-    g0_pass.len    = bag_i.len;
-    g0_pass.status = bag_i.status;
-    g0_count       = !bag_i.last && (bag_i.len != '0) && (bag_desc.pool == PoolMean) && !split_q;
+    g0_pass       = '0;
+    g0_pass.job   = bag_i.job;
+    g0_pass.bag   = bag_i.bag;
+    g0_pass.start = bag_i.start[1:0];
+    g0_pass.len   = bag_i.last ? LenW'(bag_i.status) : bag_i.len;
+    g0_count      = !bag_i.last && (bag_i.len != '0) && (bag_desc.pool == PoolMean) && !split_q;
     if (bag_i.last) begin
       g0_pass.kind = PassEnd;
     end else if (bag_i.len == '0) begin
@@ -331,42 +338,75 @@ module cur_idx_bwd #(
     assign ar_o[s]       = ar_q;
     assign busy_o[s]     = (open_q != '0);
 
-    // Keep the error bit apart, so the data FIFO stays within the flop array limit
-    logic data_ready;
+    // Buffer read data in a RAM, and the error bits in flops beside it
+    logic [         DataAddrW-1:0] write_ptr_q;
+    logic [         DataAddrW-1:0] read_ptr_q;
+    logic [           DataAddrW:0] stored_q;
+    logic [         DataBeats-1:0] err_q;
+    logic                          read_err_q;
+    logic                          ram_read;
+    logic                          read_pending_q;
+    logic [          IdxDataW-1:0] ram_rdata;
+    logic [$clog2(OutBeats+1)-1:0] out_count;
+    logic                          out_room;
 
-    cur_fifo #(
-        .data_t(logic [IdxDataW-1:0]),
-        .Depth (DataBeats)
+    assign ram_read = (stored_q != '0) && ((3'(out_count) + 3'(read_pending_q)) < 3'(OutBeats));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        write_ptr_q    <= '0;
+        read_ptr_q     <= '0;
+        stored_q       <= '0;
+        read_pending_q <= 1'b0;
+      end else begin
+        if (r_valid_i[s]) write_ptr_q <= write_ptr_q + 1'b1;
+        if (ram_read) read_ptr_q <= read_ptr_q + 1'b1;
+        stored_q       <= stored_q + (DataAddrW + 1)'(r_valid_i[s]) - (DataAddrW + 1)'(ram_read);
+        read_pending_q <= ram_read;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (r_valid_i[s]) err_q[write_ptr_q] <= r_i.resp[1];
+      if (ram_read) read_err_q <= err_q[read_ptr_q];
+    end
+
+    cur_ram_1r1w #(
+        .Words(DataBeats),
+        .Width(IdxDataW)
     ) u_data (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (r_valid_i[s]),
-        .in_ready_o (data_ready),
-        .in_data_i  (r_i.data),
-        .out_valid_o(data_valid[s]),
-        .out_ready_i(beat_pop[s]),
-        .out_data_o (data[s]),
-        .count_o    ()
+        .clk_i       (clk_i),
+        .write_i     (r_valid_i[s]),
+        .write_addr_i(write_ptr_q),
+        .wdata_i     (r_i.data),
+        .read_i      (ram_read),
+        .read_addr_i (read_ptr_q),
+        .rdata_o     (ram_rdata)
     );
 
+    // Hold a few beats in flops, so the walk can take one every cycle
     cur_fifo #(
-        .data_t(logic),
-        .Depth (DataBeats)
-    ) u_data_err (
+        .data_t(data_beat_t),
+        .Depth (OutBeats)
+    ) u_out_beats (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .in_valid_i (r_valid_i[s]),
-        .in_ready_o (),
-        .in_data_i  (r_i.resp[1]),
-        .out_valid_o(),
+        .in_valid_i (read_pending_q),
+        .in_ready_o (out_room),
+        .in_data_i  ({read_err_q, ram_rdata}),
+        .out_valid_o(data_valid[s]),
         .out_ready_i(beat_pop[s]),
-        .out_data_o (data_err[s]),
-        .count_o    ()
+        .out_data_o ({data_err[s], data[s]}),
+        .count_o    (out_count)
     );
 
 `ifndef SYNTHESIS
     a_data_room :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i[s] |-> data_ready);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        r_valid_i[s] |-> stored_q < (DataAddrW + 1)'(DataBeats));
+
+    a_out_beat_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) read_pending_q |-> out_room);
 
     a_credit_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= CreditW'(DataBeats));
@@ -464,7 +504,7 @@ module cur_idx_bwd #(
     token.pos    = in_pass_q ? pos_q : '0;
     token.first  = !in_pass_q;
     token.last   = last_position;
-    token.status = pass.status;
+    token.status = status_e'(pass.len[7:0]);
     if (pass_desc.index64) begin
       token.index = data[0][index_lane[0]*64+:64];
     end else begin

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# Backward index stream: the walk alone on random jobs and its position rate, then the index unit
-# with offsets, bag routing and the backward stream together
+# Backward index stream: the walk alone on random jobs and its position rate at 400 cycles of
+# latency, then the index unit with offsets, bag routing and the backward stream together
 set -u
 cd "$(dirname "$0")/../../.."
 
@@ -34,8 +34,8 @@ run() {
 run tb_idx_bwd 1 +jobs=40
 run tb_idx_bwd 2 +jobs=40
 run tb_idx_bwd 3 +jobs=40
-run tb_idx_bwd 4 +perf=1
-run tb_idx_bwd 5 +perf=2
+run tb_idx_bwd 4 "+perf=1 +latency=400"
+run tb_idx_bwd 5 "+perf=2 +latency=400"
 run tb_idx_train 6 +jobs=40
 run tb_idx_train 7 +jobs=40
 

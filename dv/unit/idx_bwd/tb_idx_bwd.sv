@@ -484,6 +484,7 @@ module tb_idx_bwd;
     r_idle_pct   = (perf != 0) ? 0 : 20;
     latency_min  = (perf != 0) ? 40 : 2;
     latency_max  = (perf != 0) ? 40 : 200;
+    if ($value$plusargs("latency=%d", latency_min)) latency_max = latency_min;
     if (perf != 0) job_count = 1;
     errors    = 0;
     cycle     = 0;
