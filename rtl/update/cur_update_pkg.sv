@@ -82,7 +82,8 @@ package cur_update_pkg;
     logic [FpW-1:0]       rate;   // k for Adagrad, lr for SGD
   } rctx_t;
 
-  // row path to control: a row is finished, its write command issued or dropped on a read error
+  // row path to control: a row is finished, its command and data taken by the write port; err
+  // reports a read error on one of its beats, after which the row is still written
   typedef struct packed {
     logic [HazW-1:0] entry;
     logic            err;
