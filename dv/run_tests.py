@@ -182,6 +182,7 @@ def main():
     parser.add_argument("--build", action="append", choices=sorted(scenario.BUILDS),
                         help="run top-level tests on this build only")
     parser.add_argument("--no-unit", action="store_true", help="skip the unit tests")
+    parser.add_argument("--seed", type=int, help="run the top-level tests with this seed instead of their own")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("CUR_JOBS", "0")) or
                         os.cpu_count() or 2)
     args = parser.parse_args()
@@ -214,6 +215,8 @@ def main():
     jobs = []
     for t in selected:
         builds = [b for b in t["builds"] if not args.build or b in args.build]
+        if args.seed is not None:
+            t = dict(t, seed=args.seed)
         if builds:
             jobs.append((t, builds))
     log(f"running {len(units)} unit tests and {len(jobs)} top-level tests, {args.jobs} at a time")
