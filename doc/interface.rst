@@ -1120,7 +1120,19 @@ output at most 40 cycles after it accepts the row's last beat.
 The 128-bit index port moves 16 bytes a cycle. With 64-bit indices and FP32
 weights every row needs 12 bytes, so the port limits the row rate to 1.33 a
 cycle, which is 67% of the beat slots of the workload above. The 90% figure
-therefore holds for 32-bit indices without weights.
+therefore holds for 32-bit indices without weights, and with 64-bit indices and
+weights the index port itself carries data in at least 90% of its beat slots.
+
+At small chunk sizes the bound is the number of chunks in flight, which follows
+from Little's law (entries held = chunk rate x residence). At C = 16 in the
+workload above, each row port keeps 255 of its 256 reads in flight for 523
+cycles each (the 400-cycle memory latency plus the wait for in-order delivery),
+and the chunk window holds 252 of its 256 entries for 1,917 cycles each. These
+two resources bound the row ports to 94% of their beat slots. A reducer slot
+group is released to the next chunk as soon as the gather has taken the last
+index of the chunk that holds it, because a later chunk of the same group
+reaches the reducer behind it in issue order, and up to two chunks hold one
+group at a time.
 
 Ordering inside the block
 =========================

@@ -9,35 +9,38 @@ module cur_split_credit_props #(
     parameter cur_pkg::cfg_t Cfg = cur_pkg::CfgDefault,
     parameter int unsigned MaxFormalLen = 40
 ) (
-    input logic                                    clk_i,
-    input logic                                    rst_ni,
-    input cur_pkg::job_t       [     Cfg.jobs-1:0] job_table_i,
-    input logic                [     Cfg.jobs-1:0] abort_i,
-    input logic                                    bag_valid_i,
-    input logic                                    bag_ready_o,
-    input cur_pkg::bag_t                           bag_i,
-    input logic                                    fetch_valid_o,
-    input logic                                    fetch_ready_i,
-    input cur_pkg::fetch_t                         fetch_o,
-    input logic                                    ready_valid_i,
-    input logic                                    ready_ready_o,
-    input logic                [cur_pkg::WinW-1:0] ready_win_i,
-    input logic                                    grant_valid_o,
-    input logic                                    grant_ready_i,
-    input cur_pkg::grant_t                         grant_o,
-    input logic                                    adm_valid_o,
-    input logic                                    adm_ready_i,
-    input cur_pkg::adm_t                           adm_o,
-    input logic                                    skip_valid_o,
-    input logic                                    skip_ready_i,
-    input logic                [cur_pkg::WinW-1:0] skip_win_o,
-    input logic                                    win_free_i,
-    input logic                [             15:0] blocks_freed_i,
-    input logic                [ Cfg.reducers-1:0] slot_free_valid_i,
-    input cur_pkg::slot_free_t [ Cfg.reducers-1:0] slot_free_i,
-    input logic                [ Cfg.reducers-1:0] line_done_i,
-    input logic                [    Cfg.ports-1:0] stop_valid_i,
-    input cur_pkg::stop_t      [    Cfg.ports-1:0] stop_i
+    input logic                                                        clk_i,
+    input logic                                                        rst_ni,
+    input cur_pkg::job_t       [     Cfg.jobs-1:0]                     job_table_i,
+    input logic                [     Cfg.jobs-1:0]                     abort_i,
+    input logic                                                        bag_valid_i,
+    input logic                                                        bag_ready_o,
+    input cur_pkg::bag_t                                               bag_i,
+    input logic                                                        fetch_valid_o,
+    input logic                                                        fetch_ready_i,
+    input cur_pkg::fetch_t                                             fetch_o,
+    input logic                                                        ready_valid_i,
+    input logic                                                        ready_ready_o,
+    input logic                [cur_pkg::WinW-1:0]                     ready_win_i,
+    input logic                                                        grant_valid_o,
+    input logic                                                        grant_ready_i,
+    input cur_pkg::grant_t                                             grant_o,
+    input logic                                                        adm_valid_o,
+    input logic                                                        adm_ready_i,
+    input cur_pkg::adm_t                                               adm_o,
+    input logic                                                        skip_valid_o,
+    input logic                                                        skip_ready_i,
+    input logic                [cur_pkg::WinW-1:0]                     skip_win_o,
+    input logic                                                        win_free_i,
+    input logic                [             15:0]                     blocks_freed_i,
+    input logic                [ Cfg.reducers-1:0]                     slot_free_valid_i,
+    input cur_pkg::slot_free_t [ Cfg.reducers-1:0]                     slot_free_i,
+    input logic                [ Cfg.reducers-1:0]                     line_done_i,
+    input logic                [    Cfg.ports-1:0]                     stop_valid_i,
+    input cur_pkg::stop_t      [    Cfg.ports-1:0]                     stop_i,
+    input logic                [    Cfg.ports-1:0]                     issued_valid_i,
+    input logic                [    Cfg.ports-1:0][ cur_pkg::RedW-1:0] issued_reducer_i,
+    input logic                [    Cfg.ports-1:0][cur_pkg::SlotW-1:0] issued_slot_i
 );
 
   import cur_pkg::*;
@@ -213,10 +216,11 @@ module cur_split_credit_props #(
     end
   end
 
-  // Slot groups held per reducer, by base slot
+  // Slot groups held per reducer until their chunk has issued, and chunks not yet drained
   logic [      S-1:0] held_q        [R];
   logic [      S-1:0] group_base_q  [R];
   logic [        1:0] group_log2_q  [R] [S];
+  logic [        1:0] tenants_q     [R] [S];
   logic [      S-1:0] take_mask;
   logic [        1:0] take_log2;
   logic [RedIdxW-1:0] grant_reducer;
@@ -231,6 +235,9 @@ module cur_split_credit_props #(
       for (int unsigned r = 0; r < R; r++) begin
         held_q[r]       <= '0;
         group_base_q[r] <= '0;
+        for (int unsigned b = 0; b < S; b++) begin
+          tenants_q[r][b] <= '0;
+        end
       end
     end else begin
       for (int unsigned r = 0; r < R; r++) begin
@@ -238,9 +245,12 @@ module cur_split_credit_props #(
         logic [S-1:0] based;
         held  = held_q[r];
         based = group_base_q[r];
-        if (slot_free_valid_i[r]) begin
-          held = held & ~S'(((1 << (1 << slot_free_i[r].log2_group)) - 1) << slot_free_i[r].slot);
-          based[slot_free_i[r].slot] = 1'b0;
+        for (int unsigned p = 0; p < P; p++) begin
+          if (issued_valid_i[p] && 32'(issued_reducer_i[p]) == r) begin
+            held = held & ~S'(((1 << (1 << group_log2_q[r][issued_slot_i[p]])) - 1)
+                << issued_slot_i[p]);
+            based[issued_slot_i[p]] = 1'b0;
+          end
         end
         if (take && 32'(grant_o.reducer) == r) begin
           held = held | take_mask;
@@ -248,6 +258,11 @@ module cur_split_credit_props #(
         end
         held_q[r]       <= held;
         group_base_q[r] <= based;
+        for (int unsigned b = 0; b < S; b++) begin
+          tenants_q[r][b] <= tenants_q[r][b]
+              + 2'(take && 32'(grant_o.reducer) == r && 32'(grant_o.slot) == b)
+              - 2'(slot_free_valid_i[r] && 32'(slot_free_i[r].slot) == b);
+        end
       end
     end
   end
@@ -306,7 +321,7 @@ module cur_split_credit_props #(
   assign p_skip_once = !skip_fire || (win_ready_q[skip_index] && !win_skipped_q[skip_index] &&
       !(win_granted_q[skip_index] && !win_cancelled_q[skip_index]));
   assign p_slot_owner = !take || (32'(grant_o.reducer) < R &&
-      (held_q[grant_reducer] & take_mask) == '0);
+      (held_q[grant_reducer] & take_mask) == '0 && tenants_q[grant_reducer][grant_o.slot] < 2'd2);
   assign p_slot_place = !take || ((32'(grant_o.slot) & ((1 << take_log2) - 1)) == 0 &&
       32'(grant_o.slot) + (1 << take_log2) <= S &&
       (R < P || 32'(grant_o.port) == 32'(grant_o.reducer) % P));
@@ -453,11 +468,15 @@ module cur_split_credit_props #(
       end
       assume (32'(blocks_freed_i) <= blocks_taken_q - blocks_returned_q);
 
-      // Reducers return only the groups they were granted
+      // Gathers report each granted chunk once, and reducers drain only chunks that hold a group
+      for (int unsigned p = 0; p < P; p++) begin
+        if (issued_valid_i[p]) begin
+          assume (32'(issued_reducer_i[p]) < R && group_base_q[issued_reducer_i[p]][issued_slot_i[p]]);
+        end
+      end
       for (int unsigned r = 0; r < R; r++) begin
         if (slot_free_valid_i[r]) begin
-          assume (group_base_q[r][slot_free_i[r].slot] &&
-              slot_free_i[r].log2_group == group_log2_q[r][slot_free_i[r].slot]);
+          assume (tenants_q[r][slot_free_i[r].slot] != '0);
         end
       end
 
@@ -531,25 +550,28 @@ endmodule
 `ifdef FORMAL
 // Split under proof at small sizes
 module cur_split_credit_formal (
-    input logic                                    clk_i,
-    input logic                                    rst_ni,
-    input cur_pkg::job_t       [              1:0] job_table_i,
-    input logic                [              1:0] abort_i,
-    input logic                                    bag_valid_i,
-    input cur_pkg::bag_t                           bag_i,
-    input logic                                    fetch_ready_i,
-    input logic                                    ready_valid_i,
-    input logic                [cur_pkg::WinW-1:0] ready_win_i,
-    input logic                                    grant_ready_i,
-    input logic                                    adm_ready_i,
-    input logic                                    skip_ready_i,
-    input logic                                    win_free_i,
-    input logic                [             15:0] blocks_freed_i,
-    input logic                [              1:0] slot_free_valid_i,
-    input cur_pkg::slot_free_t [              1:0] slot_free_i,
-    input logic                [              1:0] line_done_i,
-    input logic                [              0:0] stop_valid_i,
-    input cur_pkg::stop_t      [              0:0] stop_i
+    input logic                                                        clk_i,
+    input logic                                                        rst_ni,
+    input cur_pkg::job_t       [              1:0]                     job_table_i,
+    input logic                [              1:0]                     abort_i,
+    input logic                                                        bag_valid_i,
+    input cur_pkg::bag_t                                               bag_i,
+    input logic                                                        fetch_ready_i,
+    input logic                                                        ready_valid_i,
+    input logic                [cur_pkg::WinW-1:0]                     ready_win_i,
+    input logic                                                        grant_ready_i,
+    input logic                                                        adm_ready_i,
+    input logic                                                        skip_ready_i,
+    input logic                                                        win_free_i,
+    input logic                [             15:0]                     blocks_freed_i,
+    input logic                [              1:0]                     slot_free_valid_i,
+    input cur_pkg::slot_free_t [              1:0]                     slot_free_i,
+    input logic                [              1:0]                     line_done_i,
+    input logic                [              0:0]                     stop_valid_i,
+    input cur_pkg::stop_t      [              0:0]                     stop_i,
+    input logic                [              0:0]                     issued_valid_i,
+    input logic                [              0:0][ cur_pkg::RedW-1:0] issued_reducer_i,
+    input logic                [              0:0][cur_pkg::SlotW-1:0] issued_slot_i
 );
 
   // Two reducers, one port, eight lanes, two jobs, 32 merge blocks and 4 window entries. The
@@ -612,7 +634,10 @@ module cur_split_credit_formal (
       .slot_free_i      (slot_free_i),
       .line_done_i      (line_done_i),
       .stop_valid_i     (stop_valid_i),
-      .stop_i           (stop_i)
+      .stop_i           (stop_i),
+      .issued_valid_i   (issued_valid_i),
+      .issued_reducer_i (issued_reducer_i),
+      .issued_slot_i    (issued_slot_i)
   );
 
   cur_split_credit_props #(
@@ -646,7 +671,10 @@ module cur_split_credit_formal (
       .slot_free_i      (slot_free_i),
       .line_done_i      (line_done_i),
       .stop_valid_i     (stop_valid_i),
-      .stop_i           (stop_i)
+      .stop_i           (stop_i),
+      .issued_valid_i   (issued_valid_i),
+      .issued_reducer_i (issued_reducer_i),
+      .issued_slot_i    (issued_slot_i)
   );
 
 endmodule

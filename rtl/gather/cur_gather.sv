@@ -4,17 +4,20 @@ module cur_gather #(
     parameter cur_pkg::cfg_t Cfg  = cur_pkg::CfgDefault,
     parameter int unsigned   Port = 0
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  cur_pkg::job_t  [Cfg.jobs-1:0] job_table_i,
-    input  logic                          quad_valid_i,
-    output logic                          quad_ready_o,
-    input  cur_pkg::quad_t                quad_i,
-    output logic                          rd_valid_o,
-    input  logic                          rd_ready_i,
-    output cur_pkg::rd_t                  rd_o,
-    output logic                          stop_valid_o,
-    output cur_pkg::stop_t                stop_o
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  cur_pkg::job_t  [      Cfg.jobs-1:0] job_table_i,
+    input  logic                                quad_valid_i,
+    output logic                                quad_ready_o,
+    input  cur_pkg::quad_t                      quad_i,
+    output logic                                rd_valid_o,
+    input  logic                                rd_ready_i,
+    output cur_pkg::rd_t                        rd_o,
+    output logic                                stop_valid_o,
+    output cur_pkg::stop_t                      stop_o,
+    output logic                                issued_valid_o,
+    output logic           [ cur_pkg::RedW-1:0] issued_reducer_o,
+    output logic           [cur_pkg::SlotW-1:0] issued_slot_o
 );
 
   import cur_pkg::*;
@@ -483,6 +486,24 @@ module cur_gather #(
       .out_data_o (head),
       .count_o    (fifo_count)
   );
+
+  // Report a chunk whose last entry has entered the pipeline
+  // Later chunks of the same slot group issue behind it and reach the reducer after it, so split
+  // can give the group to the next chunk now instead of after the reducer drains this one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_valid_o <= 1'b0;
+    end else begin
+      issued_valid_o <= take && entry_last && pick_quad.last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      issued_reducer_o <= pick_quad.reducer;
+      issued_slot_o    <= pick_quad.slot;
+    end
+  end
 
   // Report bounds and index read errors
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -32,7 +32,9 @@ module cur_reduce #(
   localparam int unsigned LineCountW = LineW + 1;
   // Operand fetch plus the four adder stages
   localparam int unsigned Stages = 5;
-  localparam int unsigned DrainDepth = 2;
+  // Four drain lines ride out short stalls of the merge intake, which would otherwise stop this
+  // reducer and, through the in-order reorder buffer, the other reducer of its port.
+  localparam int unsigned DrainDepth = 4;
   localparam logic [FpW-1:0] AddIdentity = 32'h8000_0000;
   localparam logic [FpW-1:0] MaxIdentity = 32'hFF80_0000;
 

@@ -4,26 +4,29 @@ module cur_split_grant #(
     parameter cur_pkg::cfg_t Cfg    = cur_pkg::CfgDefault,
     parameter type           info_t = logic
 ) (
-    input  logic                                                          clk_i,
-    input  logic                                                          rst_ni,
-    input  cur_pkg::job_t       [        Cfg.jobs-1:0]                    job_table_i,
-    input  logic                [cur_pkg::MaxJobs-1:0]                    stop_i,
-    input  logic                [cur_pkg::MaxJobs-1:0][cur_pkg::BagW-1:0] stop_bag_i,
-    input  logic                                                          info_write_i,
-    input  logic                [   cur_pkg::WinW-1:0]                    info_win_i,
-    input  info_t                                                         info_i,
-    input  logic                                                          ready_valid_i,
-    output logic                                                          ready_ready_o,
-    input  logic                [   cur_pkg::WinW-1:0]                    ready_win_i,
-    output logic                                                          grant_valid_o,
-    input  logic                                                          grant_ready_i,
-    output cur_pkg::grant_t                                               grant_o,
-    output logic                                                          skip_valid_o,
-    input  logic                                                          skip_ready_i,
-    output logic                [   cur_pkg::WinW-1:0]                    skip_win_o,
-    input  logic                [    Cfg.reducers-1:0]                    slot_free_valid_i,
-    input  cur_pkg::slot_free_t [    Cfg.reducers-1:0]                    slot_free_i,
-    input  logic                [    Cfg.reducers-1:0]                    line_done_i
+    input  logic                                                           clk_i,
+    input  logic                                                           rst_ni,
+    input  cur_pkg::job_t       [        Cfg.jobs-1:0]                     job_table_i,
+    input  logic                [cur_pkg::MaxJobs-1:0]                     stop_i,
+    input  logic                [cur_pkg::MaxJobs-1:0][ cur_pkg::BagW-1:0] stop_bag_i,
+    input  logic                                                           info_write_i,
+    input  logic                [   cur_pkg::WinW-1:0]                     info_win_i,
+    input  info_t                                                          info_i,
+    input  logic                                                           ready_valid_i,
+    output logic                                                           ready_ready_o,
+    input  logic                [   cur_pkg::WinW-1:0]                     ready_win_i,
+    output logic                                                           grant_valid_o,
+    input  logic                                                           grant_ready_i,
+    output cur_pkg::grant_t                                                grant_o,
+    output logic                                                           skip_valid_o,
+    input  logic                                                           skip_ready_i,
+    output logic                [   cur_pkg::WinW-1:0]                     skip_win_o,
+    input  logic                [    Cfg.reducers-1:0]                     slot_free_valid_i,
+    input  cur_pkg::slot_free_t [    Cfg.reducers-1:0]                     slot_free_i,
+    input  logic                [    Cfg.reducers-1:0]                     line_done_i,
+    input  logic                [       Cfg.ports-1:0]                     issued_valid_i,
+    input  logic                [       Cfg.ports-1:0][ cur_pkg::RedW-1:0] issued_reducer_i,
+    input  logic                [       Cfg.ports-1:0][cur_pkg::SlotW-1:0] issued_slot_i
 );
 
   import cur_pkg::*;
@@ -43,6 +46,9 @@ module cur_split_grant #(
   localparam int unsigned LinesW = InChunkW + LineW + 1;
   localparam int unsigned LaneLog2 = $clog2(Cfg.lanes);
   localparam int unsigned FifoDepth = 2;
+  // Chunks that may hold one slot group at once: one issuing, the rest waiting for their rows
+  localparam int unsigned Tenants = 2;
+  localparam int unsigned TenantW = $clog2(Tenants + 1);
 
   // Keep chunk details by window index
   logic  ready_take;
@@ -150,15 +156,18 @@ module cur_split_grant #(
     end
   end
 
-  // Find free aligned groups
-  logic [     R-1:0][        S-1:0] free_q;
-  logic [     R-1:0][    WorkW-1:0] active_q;
-  logic [     R-1:0][    WorkW-1:0] done_q;
-  logic [     R-1:0][    WorkW-1:0] work_q;
-  logic [LinesW-1:0]                group_lines_q[MaxReducers][S];
-  logic [     R-1:0]                has;
-  logic [     R-1:0][$clog2(S)-1:0] base;
-  logic [     S-1:0]                group_mask;
+  // Find free aligned groups with room for another chunk
+  logic [     R-1:0][        S-1:0]              free_q;
+  logic [     R-1:0][    WorkW-1:0]              active_q;
+  logic [     R-1:0][    WorkW-1:0]              done_q;
+  logic [     R-1:0][    WorkW-1:0]              work_q;
+  logic [LinesW-1:0]                             group_lines_q [MaxReducers][S] [Tenants];
+  logic [       1:0]                             group_log2_q  [MaxReducers][S];
+  logic [     R-1:0][        S-1:0]              tenant_head_q;
+  logic [     R-1:0][        S-1:0][TenantW-1:0] tenants_q;
+  logic [     R-1:0]                             has;
+  logic [     R-1:0][$clog2(S)-1:0]              base;
+  logic [     S-1:0]                             group_mask;
 
   assign group_mask = S'((1 << (1 << g2_log2_group_q)) - 1);
 
@@ -169,7 +178,8 @@ module cur_split_grant #(
       for (int b = S - 1; b >= 0; b--) begin
         logic [S-1:0] mask;
         mask = group_mask << b;
-        if (((b & ((1 << g2_log2_group_q) - 1)) == 0) && ((free_q[r] & mask) == mask)) begin
+        if (((b & ((1 << g2_log2_group_q) - 1)) == 0) && ((free_q[r] & mask) == mask) &&
+            (tenants_q[r][b] != TenantW'(Tenants))) begin
           has[r]  = 1'b1;
           base[r] = ($clog2(S))'(b);
         end
@@ -276,28 +286,47 @@ module cur_split_grant #(
 
   assign take = grant_push && !g2_cancel_q;
 
-  // Track slot maps and outstanding work
+  // Track slot maps, chunks per group and outstanding work
+  // A group is free again once the gather has taken its chunk's last entry, and the chunk's
+  // work is released when the reducer drains it, from the oldest entry of the group's queue.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_q      <= '1;
-      active_q    <= '0;
-      done_q      <= '0;
-      work_q      <= '0;
-      port_turn_q <= '0;
+      free_q        <= '1;
+      active_q      <= '0;
+      done_q        <= '0;
+      work_q        <= '0;
+      port_turn_q   <= '0;
+      tenant_head_q <= '0;
+      tenants_q     <= '0;
     end else begin
       for (int r = 0; r < R; r++) begin
         logic [     S-1:0] free;
         logic [ WorkW-1:0] active;
         logic [ WorkW-1:0] done;
         logic [LinesW-1:0] released;
-        free     = free_q[r];
-        active   = active_q[r];
-        done     = done_q[r] + WorkW'(line_done_i[r]);
-        released = group_lines_q[r][slot_free_i[r].slot];
+        logic [ SlotW-1:0] drained;
+        free = free_q[r];
+        active = active_q[r];
+        done = done_q[r] + WorkW'(line_done_i[r]);
+        drained = slot_free_i[r].slot;
+        released =
+            group_lines_q[r][drained[$clog2(S)-1:0]][tenant_head_q[r][drained[$clog2(S)-1:0]]];
+        for (int p = 0; p < P; p++) begin
+          if (issued_valid_i[p] && (issued_reducer_i[p] == RedW'(r))) begin
+            logic [$clog2(S)-1:0] slot;
+            slot = issued_slot_i[p][$clog2(S)-1:0];
+            free = free | (S'((1 << (1 << group_log2_q[r][slot])) - 1) << slot);
+          end
+        end
         if (slot_free_valid_i[r]) begin
-          free   = free | (S'((1 << (1 << slot_free_i[r].log2_group)) - 1) << slot_free_i[r].slot);
           active = active - WorkW'(released);
           done   = (done > WorkW'(released)) ? done - WorkW'(released) : '0;
+          tenant_head_q[r][drained[$clog2(S)-1:0]] <= !tenant_head_q[r][drained[$clog2(S)-1:0]];
+        end
+        for (int b = 0; b < S; b++) begin
+          tenants_q[r][b] <= tenants_q[r][b]
+              + TenantW'(take && (pick_reducer == RedW'(r)) && (pick_base == ($clog2(S))'(b))) -
+              TenantW'(slot_free_valid_i[r] && (drained == SlotW'(b)));
         end
         if (take && (pick_reducer == RedW'(r))) begin
           free   = free & ~(group_mask << pick_base);
@@ -313,7 +342,11 @@ module cur_split_grant #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (take) group_lines_q[pick_reducer][pick_base] <= g2_lines_q;
+    if (take) begin
+      group_log2_q[pick_reducer][pick_base] <= g2_log2_group_q;
+      group_lines_q[pick_reducer][pick_base][tenant_head_q[pick_reducer][pick_base]
+          ^ (tenants_q[pick_reducer][pick_base] != '0)] <= g2_lines_q;
+    end
   end
 
   // Queue grants to idx and skips to merge
@@ -371,11 +404,27 @@ module cur_split_grant #(
   ));
 
   for (genvar r = 0; r < R; r++) begin : g_check
-    a_free_busy_group :
+    a_drain_tenant :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        slot_free_valid_i[r] |->
-        (free_q[r] & (S'((1 << (1 << slot_free_i[r].log2_group)) - 1) << slot_free_i[r].slot))
-        == '0);
+        slot_free_valid_i[r] |-> tenants_q[r][slot_free_i[r].slot[$clog2(
+        S
+    )-1:0]] != '0);
+
+    a_tenant_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        take && (pick_reducer == RedW'(r)) |-> tenants_q[r][pick_base] != TenantW'(Tenants));
+  end
+
+  for (genvar p = 0; p < P; p++) begin : g_issued_check
+    a_issued_busy_group :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        issued_valid_i[p] |->
+        (free_q[issued_reducer_i[p]] & (S'((1 << (1 << group_log2_q[issued_reducer_i[p]][
+        issued_slot_i[p][$clog2(
+        S
+    )-1:0]])) - 1) << issued_slot_i[p][$clog2(
+        S
+    )-1:0])) == '0);
   end
 `endif
 

@@ -23,8 +23,13 @@ def _run_measured(s, job, metric, limit, op=">=", max_cycles=400000, label=SLOT_
     s.max_cycles = max_cycles
 
 
-def target1_c256(s):
-    _run_measured(s, _target1_job(s, log2_chunk=8), "beat_slot_pct", 90)
+def _target1_at(log2_chunk):
+    def build(s):
+        _run_measured(s, _target1_job(s, log2_chunk=log2_chunk), "beat_slot_pct", 90)
+    return build
+
+
+target1_c256 = _target1_at(8)
 
 
 def _index_port_job(s, log2_chunk):
@@ -87,6 +92,12 @@ def round_robin_ports(s):
 TESTS = [
     dict(name="target1_c256", builds=["default"], seed=51, build=target1_c256,
          doc="target 1 workload at C = 256 against 90% of beat slots"),
+    dict(name="target1_c64", builds=["default"], seed=56, build=_target1_at(6),
+         doc="target 1 workload at C = 64 against 90% of beat slots"),
+    dict(name="target1_c1024", builds=["default"], seed=57, build=_target1_at(10),
+         doc="target 1 workload at C = 1,024 against 90% of beat slots"),
+    dict(name="target1_c4096", builds=["default"], seed=58, build=_target1_at(12),
+         doc="target 1 workload at C = 4,096 against 90% of beat slots"),
     dict(name="target1_index64", builds=["default"], seed=52, build=target1_index64,
          doc="target 1 workload with 64-bit indices and FP32 weights: index-port beat slots against 90%"),
     dict(name="target1_index64_c256", builds=["default"], seed=55, build=target1_index64_c256,
