@@ -31,7 +31,7 @@ package cur_pkg;
       window: 256,
       jobs: 4,
       idx_blocks: 256,
-      idx_unslotted: 32,
+      idx_unslotted: 128,
       training: 1'b0
   };
 
@@ -47,7 +47,7 @@ package cur_pkg;
       window: 256,
       jobs: 4,
       idx_blocks: 256,
-      idx_unslotted: 32,
+      idx_unslotted: 128,
       training: 1'b0
   };
 
@@ -63,7 +63,7 @@ package cur_pkg;
       window: 256,
       jobs: 2,
       idx_blocks: 256,
-      idx_unslotted: 32,
+      idx_unslotted: 128,
       training: 1'b0
   };
 
@@ -79,7 +79,7 @@ package cur_pkg;
       window: 256,
       jobs: 8,
       idx_blocks: 256,
-      idx_unslotted: 32,
+      idx_unslotted: 128,
       training: 1'b0
   };
 
@@ -95,7 +95,7 @@ package cur_pkg;
       window: 256,
       jobs: 4,
       idx_blocks: 256,
-      idx_unslotted: 32,
+      idx_unslotted: 128,
       training: 1'b1
   };
 
@@ -111,7 +111,7 @@ package cur_pkg;
       window: 256,
       jobs: 4,
       idx_blocks: 256,
-      idx_unslotted: 32,
+      idx_unslotted: 128,
       training: 1'b1
   };
 
@@ -127,7 +127,7 @@ package cur_pkg;
       window: 256,
       jobs: 2,
       idx_blocks: 256,
-      idx_unslotted: 32,
+      idx_unslotted: 128,
       training: 1'b1
   };
 
@@ -143,7 +143,7 @@ package cur_pkg;
       window: 256,
       jobs: 8,
       idx_blocks: 256,
-      idx_unslotted: 32,
+      idx_unslotted: 128,
       training: 1'b1
   };
 
@@ -160,7 +160,7 @@ package cur_pkg;
       window: 256,
       jobs: 4,
       idx_blocks: 256,
-      idx_unslotted: 32,
+      idx_unslotted: 128,
       training: 1'b0
   };
 
@@ -176,7 +176,7 @@ package cur_pkg;
       window: 256,
       jobs: 4,
       idx_blocks: 256,
-      idx_unslotted: 32,
+      idx_unslotted: 128,
       training: 1'b0
   };
 
@@ -192,7 +192,7 @@ package cur_pkg;
       window: 256,
       jobs: 4,
       idx_blocks: 256,
-      idx_unslotted: 32,
+      idx_unslotted: 128,
       training: 1'b0
   };
 
@@ -208,7 +208,7 @@ package cur_pkg;
       window: 256,
       jobs: 4,
       idx_blocks: 256,
-      idx_unslotted: 32,
+      idx_unslotted: 128,
       training: 1'b0
   };
 
@@ -224,7 +224,7 @@ package cur_pkg;
       window: 256,
       jobs: 4,
       idx_blocks: 256,
-      idx_unslotted: 32,
+      idx_unslotted: 128,
       training: 1'b0
   };
 
@@ -240,7 +240,7 @@ package cur_pkg;
       window: 256,
       jobs: 4,
       idx_blocks: 256,
-      idx_unslotted: 32,
+      idx_unslotted: 128,
       training: 1'b0
   };
 
@@ -256,7 +256,7 @@ package cur_pkg;
       window: 256,
       jobs: 4,
       idx_blocks: 256,
-      idx_unslotted: 32,
+      idx_unslotted: 128,
       training: 1'b0
   };
 

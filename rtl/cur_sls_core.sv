@@ -182,19 +182,22 @@ module cur_sls_core #(
   );
 
   // Chunking, admission and slot choice
-  logic                  adm_valid;
-  logic                  adm_ready;
-  adm_t                  adm;
-  logic                  skip_valid;
-  logic                  skip_ready;
-  logic       [WinW-1:0] skip_win;
-  logic                  win_free;
-  logic       [    15:0] blocks_freed;
-  logic       [   R-1:0] slot_free_valid;
-  slot_free_t [   R-1:0] slot_free;
-  logic       [   R-1:0] line_done;
-  logic       [   P-1:0] stop_valid;
-  stop_t      [   P-1:0] stop;
+  logic                             adm_valid;
+  logic                             adm_ready;
+  adm_t                             adm;
+  logic                             skip_valid;
+  logic                             skip_ready;
+  logic       [WinW-1:0]            skip_win;
+  logic                             win_free;
+  logic       [    15:0]            blocks_freed;
+  logic       [   R-1:0]            slot_free_valid;
+  slot_free_t [   R-1:0]            slot_free;
+  logic       [   R-1:0]            line_done;
+  logic       [   P-1:0]            stop_valid;
+  stop_t      [   P-1:0]            stop;
+  logic       [   P-1:0]            issued_valid;
+  logic       [   P-1:0][ RedW-1:0] issued_reducer;
+  logic       [   P-1:0][SlotW-1:0] issued_slot;
 
   cur_split #(
       .Cfg(Cfg)
@@ -227,7 +230,10 @@ module cur_sls_core #(
       .slot_free_i      (slot_free),
       .line_done_i      (line_done),
       .stop_valid_i     (stop_valid),
-      .stop_i           (stop)
+      .stop_i           (stop),
+      .issued_valid_i   (issued_valid),
+      .issued_reducer_i (issued_reducer),
+      .issued_slot_i    (issued_slot)
   );
 
   // Gather and reorder, one pair per port
@@ -256,17 +262,20 @@ module cur_sls_core #(
         .Cfg (Cfg),
         .Port(p)
     ) u_gather (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .job_table_i (job_table),
-        .quad_valid_i(quad_valid[p]),
-        .quad_ready_o(quad_ready[p]),
-        .quad_i      (quad[p]),
-        .rd_valid_o  (rd_valid[p]),
-        .rd_ready_i  (rd_ready[p]),
-        .rd_o        (rd[p]),
-        .stop_valid_o(stop_valid[p]),
-        .stop_o      (stop[p])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .job_table_i     (job_table),
+        .quad_valid_i    (quad_valid[p]),
+        .quad_ready_o    (quad_ready[p]),
+        .quad_i          (quad[p]),
+        .rd_valid_o      (rd_valid[p]),
+        .rd_ready_i      (rd_ready[p]),
+        .rd_o            (rd[p]),
+        .stop_valid_o    (stop_valid[p]),
+        .stop_o          (stop[p]),
+        .issued_valid_o  (issued_valid[p]),
+        .issued_reducer_o(issued_reducer[p]),
+        .issued_slot_o   (issued_slot[p])
     );
 
     // Let update reads into port 0 only while gather 0 is idle
