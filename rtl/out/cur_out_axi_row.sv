@@ -30,7 +30,7 @@ module cur_out_axi_row #(
   localparam int unsigned BeatBytes = RowDataW / 8;
   localparam int unsigned ByteW = $clog2(BeatBytes);
   localparam int unsigned CmdDepth = 4;
-  localparam int unsigned DataDepth = 4;
+  localparam int unsigned DataDepth = 6;
   localparam int unsigned JobIdxW = $clog2(Cfg.jobs);
 
   typedef struct packed {

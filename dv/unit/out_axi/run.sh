@@ -1,0 +1,37 @@
+#!/usr/bin/env bash
+# Write port unit test: random rows and update writes, then the W channel rate
+set -u
+cd "$(dirname "$0")/../../.."
+
+# Take the simulator command from the environment or from the tool settings
+SIM_CMD=${CUR_SIM:-$(sed -n 's/^SIM_CMD *?= *//p' tools/tools.mk)}
+if [ -z "$SIM_CMD" ]; then
+  echo "FAIL: no simulator command"
+  exit 1
+fi
+
+failed=0
+for seed in 1 2 3; do
+  log=$(mktemp)
+  cmd=${SIM_CMD//\{files\}/dv/unit/out_axi/out_axi.f}
+  cmd=${cmd//\{top\}/tb_out_axi}
+  cmd=${cmd//\{defines\}/}
+  cmd=${cmd//\{plusargs\}/+rounds=40}
+  cmd=${cmd//\{seed\}/$seed}
+  echo "out_axi: seed $seed"
+  if timeout 300 $cmd >"$log" 2>&1 && grep -q "^PASS" "$log"; then
+    grep -E "^random|^rate|^PASS" "$log"
+  else
+    grep -vE "^ +Time:" "$log" | tail -20
+    echo "out_axi: seed $seed failed"
+    failed=1
+  fi
+  rm -f "$log"
+done
+
+if [ "$failed" -eq 0 ]; then
+  echo "PASS: write port unit tests"
+else
+  echo "FAIL: write port unit tests"
+  exit 1
+fi

@@ -1,0 +1,432 @@
+// Write port unit testbench
+
+module tb_out_axi;
+
+  import cur_pkg::*;
+
+  localparam cfg_t Cfg = CfgTraining;
+  localparam int unsigned Jobs = Cfg.jobs;
+  localparam longint unsigned UpdBase = 64'h0000_0040_0000_0000;
+  localparam longint unsigned FwdBase = 64'h0000_0001_0000_0000;
+
+  logic                       clk = 1'b0;
+  logic                       rst_n = 1'b1;
+  job_t        [    Jobs-1:0] job_table;
+  logic                       obeat_valid;
+  logic                       obeat_ready;
+  obeat_t                     obeat;
+  logic        [RowDataW-1:0] obeat_data;
+  logic                       wcmd_valid;
+  logic                       wcmd_ready;
+  wcmd_t                      wcmd;
+  logic                       wdata_valid;
+  logic                       wdata_ready;
+  wdata_t                     wdata;
+  logic                       wresp_valid;
+  wresp_t                     wresp;
+  wr_axi_req_t                wr_req;
+  wr_axi_rsp_t                wr_rsp;
+  logic                       done_valid;
+  logic                       done_ready;
+  done_t                      done;
+
+  always #5 clk = ~clk;
+
+  cur_out_axi #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .job_table_i      (job_table),
+      .obeat_valid_i    (obeat_valid),
+      .obeat_ready_o    (obeat_ready),
+      .obeat_i          (obeat),
+      .obeat_data_i     (obeat_data),
+      .upd_wcmd_valid_i (wcmd_valid),
+      .upd_wcmd_ready_o (wcmd_ready),
+      .upd_wcmd_i       (wcmd),
+      .upd_wdata_valid_i(wdata_valid),
+      .upd_wdata_ready_o(wdata_ready),
+      .upd_wdata_i      (wdata),
+      .upd_wresp_valid_o(wresp_valid),
+      .upd_wresp_o      (wresp),
+      .wr_axi_req_o     (wr_req),
+      .wr_axi_rsp_i     (wr_rsp),
+      .done_valid_o     (done_valid),
+      .done_ready_i     (done_ready),
+      .done_o           (done)
+  );
+
+  // Expected and written memory bytes
+  byte unsigned expected[longint unsigned];
+  byte unsigned written[longint unsigned];
+  int errors = 0;
+
+  task automatic fail(string message);
+    errors++;
+    if (errors <= 20) $display("ERROR: %0t %s", $time, message);
+  endtask
+
+  // Memory timing: ready percentages and response latency
+  int aw_ready_pct = 70;
+  int w_ready_pct = 70;
+  int b_latency_min = 20;
+  int b_latency_max = 300;
+  bit quiet = 0;
+
+  // Record each accepted AW until its W beats are done
+  typedef struct {
+    logic [WrIdW-1:0] id;
+    longint unsigned  addr;
+    int               beats;
+    int               job;
+  } burst_t;
+
+  burst_t aw_queue[$];
+  int w_beat = 0;
+  bit id_busy[256];
+  longint unsigned b_due[256];
+  int b_job[256];
+  int bursts_open[Jobs];
+  int upd_bursts_open = 0;
+  longint unsigned cycle = 0;
+  longint unsigned w_beats = 0;
+  longint unsigned first_w = 0;
+  longint unsigned last_w = 0;
+
+  function automatic int job_of(longint unsigned addr);
+    if (addr >= UpdBase) return -1;
+    return int'((addr - FwdBase) >> 28);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // Drive the ready signals and B responses
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_rsp <= '0;
+    end else begin
+      int pick;
+      wr_rsp.aw_ready <= quiet ? 1'b0 : ($urandom_range(99) < aw_ready_pct);
+      wr_rsp.w_ready  <= quiet ? 1'b0 : ($urandom_range(99) < w_ready_pct);
+      wr_rsp.b_valid  <= 1'b0;
+      pick = -1;
+      for (int k = 0; k < 8 && pick < 0; k++) begin
+        int id;
+        id = $urandom_range(255);
+        if (id_busy[id] && b_due[id] != 0 && b_due[id] <= cycle) pick = id;
+      end
+      if (pick >= 0) begin
+        wr_rsp.b_valid <= 1'b1;
+        wr_rsp.b.id    <= WrIdW'(pick);
+        wr_rsp.b.resp  <= AxiRespOkay;
+        id_busy[pick] = 1'b0;
+        b_due[pick]   = 0;
+        if (b_job[pick] >= 0) bursts_open[b_job[pick]]--;
+        else upd_bursts_open--;
+      end
+    end
+  end
+
+  // Check AW and W transfers, and apply the strobed bytes. Monitors and drivers work on the
+  // falling edge, where every handshake signal is stable until the rising edge that takes it.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (!wr_req.b_ready) fail("BREADY low outside reset");
+      if (wr_req.aw_valid && wr_rsp.aw_ready) begin
+        burst_t burst;
+        longint unsigned addr;
+        addr = wr_req.aw.addr;
+        if (addr % 64 != 0) fail($sformatf("AWADDR %h not a multiple of 64", addr));
+        if (wr_req.aw.len > 63) fail($sformatf("AWLEN %0d", wr_req.aw.len));
+        if ((addr % 4096) + 64 * (wr_req.aw.len + 1) > 4096)
+          fail($sformatf("burst at %h crosses 4 KB", addr));
+        if (wr_req.aw.size != 3'd6 || wr_req.aw.burst != AxiBurstIncr) fail("AWSIZE or AWBURST");
+        if (id_busy[wr_req.aw.id])
+          fail($sformatf("AWID %0d reused while outstanding", wr_req.aw.id));
+        id_busy[wr_req.aw.id] = 1'b1;
+        b_due[wr_req.aw.id] = 0;
+        burst.id = wr_req.aw.id;
+        burst.addr = addr;
+        burst.beats = wr_req.aw.len + 1;
+        burst.job = job_of(addr);
+        b_job[wr_req.aw.id] = burst.job;
+        if (burst.job >= 0) bursts_open[burst.job]++;
+        else upd_bursts_open++;
+        aw_queue.push_back(burst);
+      end
+      if (wr_req.w_valid && wr_rsp.w_ready) begin
+        w_beats++;
+        if (first_w == 0) first_w = cycle;
+        last_w = cycle;
+        if (aw_queue.size() == 0) begin
+          fail("W beat before its AW");
+        end else begin
+          burst_t head;
+          longint unsigned base;
+          head = aw_queue[0];
+          base = head.addr + 64 * w_beat;
+          if (wr_req.w.strb == '0) fail("W beat without strobes");
+          for (int n = 0; n < 64; n++) begin
+            if (wr_req.w.strb[n]) begin
+              if (!expected.exists(base + n))
+                fail($sformatf("strobe on byte %h outside every row", base + n));
+              else if (written.exists(base + n)) fail($sformatf("byte %h written twice", base + n));
+              written[base+n] = wr_req.w.data[8*n+:8];
+            end
+          end
+          w_beat++;
+          if ((w_beat == head.beats) != wr_req.w.last) fail("WLAST does not match AWLEN");
+          if (w_beat == head.beats) begin
+            w_beat = 0;
+            b_due[head.id] = cycle + $urandom_range(b_latency_max, b_latency_min);
+            void'(aw_queue.pop_front());
+          end
+        end
+      end
+    end
+  end
+
+  // Jobs: output layout, bags, and the completion that ends each
+  typedef struct {
+    int              job;
+    longint unsigned base;
+    int              stride;
+    int              dim;
+    int              fmt;
+    int              bags;
+  } plan_t;
+
+  plan_t plans[$];
+  int jobs_done = 0;
+  int jobs_sent = 0;
+  bit job_busy[Jobs];
+
+  // Forward driver: the beats of every bag from element 0, then the job end token
+  task automatic send_job(plan_t plan);
+    int bytes;
+    int beats;
+    bytes = plan.dim * ((plan.fmt == OutFp32) ? 4 : 2);
+    beats = (bytes + 63) / 64;
+    for (int bag = 0; bag < plan.bags; bag++) begin
+      longint unsigned row;
+      row = plan.base + longint'(bag) * plan.stride;
+      for (int k = 0; k < beats; k++) begin
+        logic [RowDataW-1:0] data;
+        for (int w = 0; w < RowDataW / 32; w++) data[32*w+:32] = $urandom;
+        for (int n = 0; n < 64; n++) begin
+          if (64 * k + n < bytes) expected[row+64*k+n] = data[8*n+:8];
+        end
+        obeat = '0;
+        obeat.job = JobW'(plan.job);
+        obeat.bag = BagW'(bag);
+        obeat.last = (k == beats - 1);
+        obeat.keep = '1;
+        obeat_data = data;
+        obeat_valid = 1'b1;
+        while (!obeat_ready) @(negedge clk);
+        @(negedge clk);
+        obeat_valid = 1'b0;
+        if (aw_ready_pct < 100 && $urandom_range(9) == 0) @(negedge clk);
+      end
+    end
+    obeat = '0;
+    obeat.job_end = 1'b1;
+    obeat.job = JobW'(plan.job);
+    obeat.status = StatusOk;
+    obeat.bags = BagW'(plan.bags);
+    obeat_valid = 1'b1;
+    while (!obeat_ready) @(negedge clk);
+    @(negedge clk);
+    obeat_valid = 1'b0;
+  endtask
+
+  // Update driver: commands with beats already in memory layout
+  int upd_sent = 0;
+  int upd_answered = 0;
+  bit tag_open[1024];
+
+  task automatic send_update(int number);
+    longint unsigned addr;
+    int bytes;
+    int beats;
+    addr = UpdBase + 64'(number) * 8192 + $urandom_range(4095);
+    bytes = $urandom_range(4096, 1);
+    beats = int'(((addr % 64) + bytes + 63) / 64);
+    wcmd = '{addr: addr, bytes: WrBytesW'(bytes), tag: WrTagW'(number)};
+    tag_open[number] = 1'b1;
+    wcmd_valid = 1'b1;
+    while (!wcmd_ready) @(negedge clk);
+    @(negedge clk);
+    wcmd_valid = 1'b0;
+    for (int k = 0; k < beats; k++) begin
+      longint unsigned line;
+      logic [RowDataW-1:0] data;
+      line = (addr & ~64'd63) + 64 * k;
+      for (int w = 0; w < RowDataW / 32; w++) data[32*w+:32] = $urandom;
+      for (int n = 0; n < 64; n++) begin
+        if (line + n >= addr && line + n < addr + bytes) expected[line+n] = data[8*n+:8];
+      end
+      wdata = '{data: data, last: k == beats - 1};
+      wdata_valid = 1'b1;
+      while (!wdata_ready) @(negedge clk);
+      @(negedge clk);
+      wdata_valid = 1'b0;
+    end
+    upd_sent++;
+  endtask
+
+  // Check completions: in job order, after every response of the job
+  always @(negedge clk) begin
+    if (rst_n && done_valid && done_ready) begin
+      if (plans.size() == 0) begin
+        fail("completion without a job");
+      end else begin
+        plan_t plan;
+        plan = plans.pop_front();
+        if (done.job != JobW'(plan.job))
+          fail($sformatf("completion of job %0d, expected %0d", done.job, plan.job));
+        if (done.status != StatusOk || done.bags != BagW'(plan.bags))
+          fail("completion status or bag count");
+        if (bursts_open[plan.job] != 0 || aw_queue.size() != 0 && aw_queue[0].job == plan.job)
+          fail($sformatf("job %0d completed with %0d bursts open", plan.job, bursts_open[plan.job]
+               ));
+        job_busy[plan.job] = 1'b0;
+        jobs_done++;
+      end
+    end
+    if (rst_n && wresp_valid) begin
+      if (!tag_open[wresp.tag]) fail($sformatf("response of tag %0d not open", wresp.tag));
+      if (wresp.err) fail("update write error");
+      tag_open[wresp.tag] = 1'b0;
+      upd_answered++;
+    end
+  end
+
+  // Compare every expected byte with the written one
+  task automatic check_memory(string phase);
+    int missing;
+    missing = 0;
+    foreach (expected[addr]) begin
+      if (!written.exists(addr)) begin
+        missing++;
+        if (missing <= 5) fail($sformatf("%s: byte %h never written", phase, addr));
+      end else if (written[addr] != expected[addr]) begin
+        fail($sformatf("%s: byte %h is %h, expected %h", phase, addr, written[addr], expected[addr]
+             ));
+      end
+    end
+    $display("%s: %0d bytes checked, %0d jobs, %0d update writes", phase, expected.num(),
+             jobs_done, upd_answered);
+  endtask
+
+  function automatic plan_t random_plan(int job, int number);
+    plan_t plan;
+    plan.job = job;
+    plan.fmt = $urandom_range(2);
+    plan.dim = ($urandom_range(3) == 0) ? $urandom_range(1024, 1) : $urandom_range(40, 1);
+    if (plan.fmt != OutFp32 && plan.dim == 1024) plan.dim = 1023;
+    plan.bags = $urandom_range(20, 1);
+    plan.stride = plan.dim * ((plan.fmt == OutFp32) ? 4 : 2) + $urandom_range(70);
+    plan.base = FwdBase + (longint'(job) << 28) + longint'(number) * 64'h10_0000 +
+        $urandom_range(8191);
+    return plan;
+  endfunction
+
+  task automatic set_job(plan_t plan);
+    job_table[plan.job] = '0;
+    job_table[plan.job].desc.out_base = plan.base;
+    job_table[plan.job].desc.out_stride = plan.stride;
+    job_table[plan.job].desc.dim = DimW'(plan.dim);
+    job_table[plan.job].desc.out_fmt = 2'(plan.fmt);
+  endtask
+
+  initial begin
+    int seed;
+    int rounds;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 40;
+    job_table   = '0;
+    obeat_valid = 1'b0;
+    wcmd_valid  = 1'b0;
+    wdata_valid = 1'b0;
+    done_ready  = 1'b1;
+
+    // Assert reset with an edge, so the flops clear before the first clock
+    #1 rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+
+    // Random jobs and update writes under random ready and latency
+    fork
+      begin
+        for (int number = 0; number < rounds; number++) begin
+          plan_t plan;
+          int job;
+          job = number % Jobs;
+          while (job_busy[job]) @(negedge clk);
+          plan = random_plan(job, number);
+          set_job(plan);
+          job_busy[job] = 1'b1;
+          plans.push_back(plan);
+          send_job(plan);
+          jobs_sent++;
+        end
+      end
+      begin
+        for (int number = 0; number < rounds; number++) begin
+          send_update(number);
+          repeat ($urandom_range(30)) @(negedge clk);
+        end
+      end
+    join
+    while ((jobs_done < jobs_sent || upd_answered < upd_sent) && cycle < 2000000) @(negedge clk);
+    if (jobs_done != jobs_sent || upd_answered != upd_sent)
+      fail("jobs or update writes not answered");
+    check_memory("random");
+
+    // Rate: rows of 16 beats at an unaligned base while the memory takes every beat
+    expected.delete();
+    written.delete();
+    aw_ready_pct  = 100;
+    w_ready_pct   = 100;
+    b_latency_min = 400;
+    b_latency_max = 400;
+    begin
+      plan_t plan;
+      plan = '{
+          job: 0,
+          base: FwdBase + 64'h40_0000 + 5,
+          stride: 1024 + 64,
+          dim: 256,
+          fmt: OutFp32,
+          bags: 200
+      };
+      while (job_busy[0]) @(negedge clk);
+      set_job(plan);
+      job_busy[0] = 1'b1;
+      plans.push_back(plan);
+      w_beats = 0;
+      first_w = 0;
+      send_job(plan);
+      while (job_busy[0]) @(negedge clk);
+      $display("rate: %0d W beats in %0d cycles", w_beats, last_w - first_w + 1);
+      if (w_beats * 100 < 97 * (last_w - first_w + 1)) fail("W channel below 97% of cycles");
+    end
+    check_memory("rate");
+
+    if (errors == 0) $display("PASS: write port");
+    else $display("FAIL: write port, %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #50000000;
+    $display("FAIL: timeout");
+    $finish;
+  end
+
+endmodule
