@@ -10,7 +10,11 @@ module tb_hazard #(
   localparam int unsigned CountW = $clog2(Places + 1);
   localparam int unsigned Watchdog = 2_000_000;
 
-  typedef logic [31:0] seq_t;
+  // Data of an index: its place in the batch, then its place among the indices of its entry
+  typedef struct packed {
+    logic [31:0] seq;
+    logic [7:0]  ordinal;
+  } seq_t;
 
   logic              clk = 1'b0;
   logic              rst_n = 1'b0;
@@ -53,6 +57,15 @@ module tb_hazard #(
       .idle_o         (idle)
   );
 
+  // Ownership properties of the formal proof, checked here at full size
+  bind cur_update_hazard cur_hazard_own_props #(
+      .Entries (Entries),
+      .Places  (Places),
+      .IndexW  (IndexW),
+      .OrdinalW(8),
+      .DataW   ($bits(data_t))
+  ) u_own_props (.*);
+
   // Entry of an index, written from the rule: XOR of its EntryW-bit pieces
   function automatic int entry_of(logic [IndexW-1:0] index);
     logic [EntryW-1:0] folded = '0;
@@ -65,6 +78,7 @@ module tb_hazard #(
   // Scoreboard state
   int                  waiting     []   [$];
   bit                  owned       [];
+  int                  ordinals    [];
   longint              release_at  [];
   int                  sent;
   int                  claimed;
@@ -112,7 +126,8 @@ module tb_hazard #(
       while ($urandom_range(0, 99) >= in_rate) @(negedge clk);
       in_valid = 1'b1;
       in_index = index;
-      in_data  = seq_t'(sent);
+      in_data  = '{seq: sent, ordinal: 8'(ordinals[entry_of(index)])};
+      ordinals[entry_of(index)]++;
       while (!in_ready) @(negedge clk);
       waiting[entry_of(index)].push_back(sent);
       batch.push_back(index);
@@ -133,8 +148,8 @@ module tb_hazard #(
         if (waiting[e].size() == 0) begin
           $error("claim of entry %0d with no index waiting", e);
           errors++;
-        end else if (out_data != seq_t'(waiting[e][0])) begin
-          $error("entry %0d claimed by index %0d, oldest waiting is %0d", e, out_data,
+        end else if (out_data.seq != waiting[e][0]) begin
+          $error("entry %0d claimed by index %0d, oldest waiting is %0d", e, out_data.seq,
                  waiting[e][0]);
           errors++;
         end else begin
@@ -144,9 +159,9 @@ module tb_hazard #(
           $error("entry %0d claimed while owned", e);
           errors++;
         end
-        if (entry_of(batch[out_data]) != e) begin
-          $error("index %0d claimed entry %0d, its entry is %0d", out_data, e, entry_of(
-                 batch[out_data]));
+        if (entry_of(batch[out_data.seq]) != e) begin
+          $error("index %0d claimed entry %0d, its entry is %0d", out_data.seq, e, entry_of(
+                 batch[out_data.seq]));
           errors++;
         end
         owned[e] = 1'b1;
@@ -219,9 +234,11 @@ module tb_hazard #(
   initial begin
     waiting = new[Entries];
     owned = new[Entries];
+    ordinals = new[Entries];
     release_at = new[Entries];
     for (int e = 0; e < int'(Entries); e++) begin
       owned[e] = 1'b0;
+      ordinals[e] = 0;
       release_at[e] = 64'h7FFF_FFFF_FFFF_FFFF;
     end
     sent = 0;
