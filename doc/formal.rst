@@ -242,3 +242,117 @@ In simulation, with both checkers bound, no property failed in:
 * the top-level tests sum_bag_sizes, sum_many_chunks, sum_all_reducers,
   sum_padding, sum_two_rings, oob_abort and slverr_row, on the default and
   reduced builds.
+
+Hazard table
+============
+
+The update unit's row-hazard table (``cur_update_hazard``) must never let two
+updates of one entry run at once, and it must hand a busy entry to its parked
+indices in the order they arrived. The checker (``cur_hazard_own_props``,
+``formal/hazard_own_props.sv``) watches the table's ports and reads four of its
+registers: the busy and parked bits of every entry and the table stage's valid
+bit and entry. It counts the indices that enter the table and the claims that
+leave it, in total and per entry, and marks an entry as owned from the cycle
+its claim leaves until the entry is released.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Property
+     - Holds when
+   * - ``a_one_owner``
+     - A claim leaves only for an entry that is not owned, so at most one
+       update owns an entry.
+   * - ``a_oldest``
+     - The k-th claim of an entry carries the k-th index of that entry in input
+       order. The oldest parked index therefore claims the entry, and no parked
+       index is skipped or handed out twice.
+   * - ``a_conserved``
+     - Indices taken less claims handed out equal the indices in the table
+       stage, the parked store and the output register, so none is lost or
+       duplicated.
+   * - ``a_free_empty``
+     - An entry that is not busy has no index waiting, other than one in the
+       table stage.
+   * - ``a_parked_busy``, ``a_owner_busy``
+     - An entry with parked indices, or one that a claim owns, is busy.
+   * - ``a_release_owned``
+     - Only an owned entry is released. This is an assumption of the proof and
+       an assertion in simulation.
+
+The proof instance (``cur_hazard_own_formal``) has 2 entries, 3 parked places
+and a 3-bit index. The entry is then the parity of the index, so indices 1, 2,
+4 and 7 share entry 1. The module takes the entry count, the place count and
+the index width as parameters, and the shipped builds use 256, 64 and 64. Each
+index carries its ordinal among the indices of its entry as its data, which is
+what ``a_oldest`` compares. The assumptions are that reset is released after
+the first cycle, that an index which is not taken is held, that the data is the
+ordinal, and that a release names an owned entry, at most one a cycle.
+
+The ``cover`` task reaches a full parked store, the second claim of one entry
+and an index that is held because its entry is released in the same cycle.
+
+Hazard table results
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 15 15
+
+   * - Task
+     - Properties
+     - Depth
+     - Result
+   * - ``hazard_own own``
+     - ``a_one_owner``, ``a_conserved``, ``a_free_empty``, ``a_parked_busy``,
+       ``a_owner_busy``
+     - 18
+     - pass (54 s)
+   * - ``hazard_own order``
+     - ``a_oldest``
+     - 16
+     - pass (75 s)
+   * - ``hazard_own cover``
+     - all hazard covers
+     - 12
+     - all reached (5 s)
+
+Both proofs are bounded model checks (``smtbmc`` with Bitwuzla), and the depth
+counts clock cycles from the release of reset. An unbounded proof (abc ``pdr``)
+did not converge within several minutes at this size, and abc ``bmc3`` reached
+only 17 and 14 cycles in the same time, so neither is used. The covers are
+reached at cycles 5 (held index), 7 (full store) and 10 (second claim of an
+entry), so both depths include a full store and claims handed on through it.
+The times are wall-clock seconds on a shared machine.
+
+Each property fails on a copy of the table with one rule broken on purpose.
+These runs are not part of ``make formal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Rule broken
+     - Property that fails, at cycle
+   * - the table stage does not hold an index whose entry is released in the
+       same cycle
+     - ``a_free_empty`` and ``a_parked_busy``, 6
+   * - a release frees the entry without waking its parked index
+     - ``a_free_empty`` and ``a_parked_busy``, 6
+   * - the table stage does not stall while the parked store is full
+     - ``a_conserved``, 8
+   * - a release wakes the newest parked index instead of the oldest
+     - ``a_oldest``, 9
+   * - a release does not advance the head of the list
+     - ``a_oldest``, 13
+   * - a busy entry is claimed again instead of parking the index
+     - ``a_one_owner``, 5
+
+In simulation the checker is bound into the hazard table's unit testbench
+(``dv/unit/hazard/run.sh``), at 256 entries, 64 places and a 64-bit index and
+at two smaller sizes, where the testbench puts each index's ordinal in the low
+byte of its data. No property failed there. The update unit itself carries the
+same rules as concurrent assertions at the end of ``cur_update``: at most one
+read-modify-write per entry, claims of an entry in batch order, one release per
+claim and nothing issued after a read or write error.
