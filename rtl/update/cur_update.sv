@@ -534,7 +534,8 @@ module cur_update #(
   logic       [CreditW-1:0] state_issued_q;
   logic                     state_rd_fire;
 
-  assign state_val_in.value = beat_data_i[{beat_i.offset, 3'b000}+:FpW];
+  // State words are four-byte aligned, so the word is picked by offset / 4
+  assign state_val_in.value = beat_data_i[{beat_i.offset[5:2], 5'b00000}+:FpW];
   assign state_val_in.err   = (beat_i.status == StatusReadError);
 
   cur_fifo #(

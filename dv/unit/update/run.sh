@@ -21,7 +21,7 @@ run() {
   cmd=${cmd//\{plusargs\}/}
   cmd=${cmd//\{seed\}/$seed}
   echo "update: seed $seed $*"
-  if timeout 300 $cmd >"$log" 2>&1 && grep -q "^PASS" "$log"; then
+  if timeout 600 $cmd >"$log" 2>&1 && grep -q "^PASS" "$log"; then
     grep -E "^\[|^PASS" "$log"
   else
     grep -vE "^ +Time:" "$log" | tail -20
@@ -38,6 +38,9 @@ run 4 -G Dim=200 -G Latency=300
 run 5 -G Adagrad=1
 run 6 -G Adagrad=1 -G Pool=1
 run 7 -G Adagrad=1 -G Pool=2
+run 8 -G Bf16=1
+run 9 -G Bf16=1 -G Adagrad=1 -G Dim=40
+run 10 -G Perf=1 -G Latency=400
 
 if [ "$failed" -eq 0 ]; then
   echo "PASS: update unit tests"

@@ -5,14 +5,15 @@ module tb_update #(
     parameter bit          Adagrad = 1'b0,
     parameter int unsigned Pool    = 0,
     parameter bit          Bf16    = 1'b0,
-    parameter int unsigned Latency = 60
+    parameter int unsigned Latency = 60,
+    parameter bit          Perf    = 1'b0
 );
 
   import cur_pkg::*;
   import cur_update_pkg::*;
 
   localparam cfg_t Cfg = CfgTraining;
-  localparam int unsigned Rows = 48;
+  localparam int unsigned Rows = Perf ? 2048 : 48;
   localparam logic [63:0] TableBase = 64'h0001_0000;
   localparam logic [63:0] GradBase = 64'h0010_0020;
   localparam logic [63:0] StateBase = 64'h0020_0000;
@@ -132,11 +133,20 @@ module tb_update #(
   pending_rd_t reads          [$];
   int          beat_index = 0;
 
-  // Stall the ports at random
+  // Stall the ports at random, except in a throughput run
   always @(negedge clk) begin
-    rd_ready    = ($urandom_range(0, 3) != 0);
-    wcmd_ready  = ($urandom_range(0, 3) != 0);
-    wdata_ready = ($urandom_range(0, 3) != 0);
+    rd_ready    = Perf || ($urandom_range(0, 3) != 0);
+    wcmd_ready  = Perf || ($urandom_range(0, 3) != 0);
+    wdata_ready = Perf || ($urandom_range(0, 3) != 0);
+  end
+
+  // Count updates in flight: entries that hold a claim
+  int in_flight_peak = 0;
+
+  always @(posedge clk) begin
+    if ($countones(u_dut.u_hazard.busy_q) > in_flight_peak) begin
+      in_flight_peak = $countones(u_dut.u_hazard.busy_q);
+    end
   end
 
   always @(posedge clk) begin
@@ -239,6 +249,23 @@ module tb_update #(
     end
   end
 
+  // Ordered sum of squares: chunks of 16 elements, then pairwise level by level in chunk order
+  function automatic logic [31:0] ordered_sum(logic [31:0] g[]);
+    logic [31:0] level[$];
+    logic [31:0] next [$];
+    for (int j = 0; j < Dim; j++) begin
+      if (j % 16 == 0) level.push_back(f_mul(g[j], g[j]));
+      else level[$] = f_add(level[$], f_mul(g[j], g[j]));
+    end
+    while (level.size() > 1) begin
+      next.delete();
+      for (int k = 0; k + 1 < level.size(); k += 2) next.push_back(f_add(level[k], level[k+1]));
+      if (level.size() % 2 == 1) next.push_back(level[$]);
+      level = next;
+    end
+    return level[0];
+  endfunction
+
   // Reference update of one position, in batch order
   function automatic void apply_update(int bag, longint index, logic [31:0] weight, int count);
     logic [31:0] scale;
@@ -256,8 +283,7 @@ module tb_update #(
     rate = job_table[0].desc.lr;
     if (Adagrad) begin
       logic [31:0] state;
-      sum = f_mul(g[0], g[0]);
-      for (int j = 1; j < Dim; j++) sum = f_add(sum, f_mul(g[j], g[j]));
+      sum   = ordered_sum(g);
       state = read32(1, longint'(StateBase) + 4 * index);
       state = f_add(state, f_mul(sum, f_div(32'h3F80_0000, $shortrealtobits(shortreal'(Dim)))));
       write32(1, longint'(StateBase) + 4 * index, state);
@@ -266,9 +292,28 @@ module tb_update #(
     row = longint'(TableBase) + index * RowStride;
     for (int j = 0; j < Dim; j++) begin
       logic [31:0] v;
-      v = read32(1, row + 4 * j);
-      v = f_add(v, f_mul(rate, g[j]) ^ 32'h8000_0000);
-      write32(1, row + 4 * j, v);
+      if (Bf16) begin
+        v = {read32(1, row + 2 * j) [15:0], 16'h0000};
+        v = f_add(v, f_mul(rate, g[j]) ^ 32'h8000_0000);
+        write16(1, row + 2 * j, to_bf16(v));
+      end else begin
+        v = read32(1, row + 4 * j);
+        v = f_add(v, f_mul(rate, g[j]) ^ 32'h8000_0000);
+        write32(1, row + 4 * j, v);
+      end
+    end
+  endfunction
+
+  // Round binary32 to BF16, nearest even, with the canonical NaN
+  function automatic logic [15:0] to_bf16(logic [31:0] v);
+    if (v[30:23] == 8'hFF && v[22:0] != 0) return 16'h7FC0;
+    return v[31:16] + 16'((v[15:0] > 16'h8000) || (v[15:0] == 16'h8000 && v[16]));
+  endfunction
+
+  function automatic void write16(int image, longint addr, logic [15:0] half);
+    for (int b = 0; b < 2; b++) begin
+      if (image == 0) mem[addr+b] = half[8*b+:8];
+      else ref_mem[addr+b] = half[8*b+:8];
     end
   endfunction
 
@@ -297,6 +342,7 @@ module tb_update #(
   } position_t;
 
   position_t last_positions[$];
+  longint    sent_cycles;
 
   // Send one job, then apply the reference updates before its stop and check its record.
   // Expected status and stop: exact gives the stop in advance, otherwise the record decides it
@@ -343,7 +389,6 @@ module tb_update #(
         end else if ($urandom_range(0, 19) == 0 && !job_table[0].desc.bounds_abort) begin
           position.entry.index = Rows + 5;
           position.update = 1'b0;
-          expect_zeroed = !job_table[0].desc.bounds_abort;
         end
         if (forced_rows.exists(positions.size())) begin
           position.entry.index = forced_rows[positions.size()];
@@ -360,6 +405,10 @@ module tb_update #(
         if (err_at >= 0 && positions.size() == err_at) begin
           position.entry.err = 1'b1;
           position.update = 1'b0;
+        end
+        if (!position.entry.err && position.entry.index >= Rows &&
+            position.entry.index != job_table[0].desc.pad_index) begin
+          expect_zeroed = !job_table[0].desc.bounds_abort;
         end
         positions.push_back(position);
       end
@@ -379,6 +428,7 @@ module tb_update #(
       abort[0] = 1'b0;
       sent++;
     end
+    sent_cycles = cycle - start;
     bwd = '0;
     bwd.kind = BwdEnd;
     bwd.bag = bags;
@@ -533,7 +583,12 @@ module tb_update #(
     // Fill rows, state words and gradients
     for (int r = 0; r < Rows; r++) begin
       for (int j = 0; j < Dim; j++) begin
-        write32(0, longint'(TableBase) + r * RowStride + 4 * j, f_value($urandom_range(0, 64)));
+        if (Bf16) begin
+          write16(0, longint'(TableBase) + r * RowStride + 2 * j, to_bf16(
+                  f_value($urandom_range(0, 64)) + $urandom_range(0, 255)));
+        end else begin
+          write32(0, longint'(TableBase) + r * RowStride + 4 * j, f_value($urandom_range(0, 64)));
+        end
       end
       write32(0, longint'(StateBase) + 4 * r, f_value($urandom_range(1, 8)));
     end
@@ -547,6 +602,20 @@ module tb_update #(
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
+
+    // Throughput: long bags of distinct rows and no stalls at the ports
+    if (Perf) begin
+      run_job("throughput", 16, 128, 0, -1, -1, -1, StatusOk, 1'b1);
+      $display("[throughput] positions sent in %0d cycles, peak of %0d updates in flight",
+               sent_cycles, in_flight_peak);
+      if (in_flight_peak < 64) begin
+        $error("only %0d updates in flight", in_flight_peak);
+        errors++;
+      end
+      if (errors == 0) $display("PASS: update unit");
+      else $error("FAIL: update unit, %0d errors", errors);
+      $finish;
+    end
 
     // Clean jobs, padding and the zero policy
     job_table[0].desc.pad_en = 1'b1;
