@@ -35,6 +35,8 @@ module cur_idx_bwd #(
   localparam int unsigned MaxBurst = 16;
   localparam int unsigned CreditW = $clog2(DataBeats + 1);
   localparam int unsigned BytesW = LenW + 3;
+  localparam int unsigned OffsetW = PosW + 3;
+  localparam int unsigned HalfW = AddrW / 2;
   localparam int unsigned IssueDepth = 4;
   localparam int unsigned PassDepth = 64;
   localparam int unsigned OutDepth = 4;
@@ -71,17 +73,17 @@ module cur_idx_bwd #(
 
   // One position on its way to the output
   typedef struct packed {
-    pass_e           kind;
-    logic [JobW-1:0] job;
-    logic [BagW-1:0] bag;
-    logic [LenW-1:0] pos;
-    logic            first;
-    logic            last;
-    status_e         status;
-    logic [63:0]     index;
-    logic            err;
-    logic [FpW-1:0]  weight;
-    logic [2:0]      counted;  // counting pass: positions of the step that are not padding
+    pass_e             kind;
+    logic [JobW-1:0]   job;
+    logic [BagW-1:0]   bag;
+    logic [LenW-1:0]   pos;
+    logic              first;
+    logic              last;
+    status_e           status;
+    logic [IndexW-1:0] index;
+    logic              err;
+    logic [FpW-1:0]    weight;
+    logic [2:0]        counted;  // counting pass: positions of the step that are not padding
   } token_t;
 
   // Select a job's descriptor without indexing past the table
@@ -95,16 +97,16 @@ module cur_idx_bwd #(
   endfunction
 
   // Expand each bag into its passes
-  logic         split_q;
-  logic         advance;
-  desc_t        bag_desc;
-  pass_t        g0_pass;
-  logic         g0_count;
-  logic         g0_weights;
-  logic         g0_index64;
-  logic         g0_last_pass;
-  logic  [50:0] g0_index_offset;
-  logic  [50:0] g0_weight_offset;
+  logic                split_q;
+  logic                advance;
+  desc_t               bag_desc;
+  pass_t               g0_pass;
+  logic                g0_count;
+  logic                g0_weights;
+  logic                g0_index64;
+  logic                g0_last_pass;
+  logic  [OffsetW-1:0] g0_index_offset;
+  logic  [OffsetW-1:0] g0_weight_offset;
 
   assign bag_desc = job_desc(job_table_i, bag_i.job);
 
@@ -142,13 +144,13 @@ module cur_idx_bwd #(
   end
 
   // Add the low address halves
-  logic                      g1_valid_q;
-  pass_t                     g1_pass_q;
-  logic                      g1_weights_q;
-  logic                      g1_index64_q;
-  logic  [Streams-1:0][32:0] g1_low_q;
-  logic  [Streams-1:0][31:0] g1_base_high_q;
-  logic  [Streams-1:0][18:0] g1_offset_high_q;
+  logic                                   g1_valid_q;
+  pass_t                                  g1_pass_q;
+  logic                                   g1_weights_q;
+  logic                                   g1_index64_q;
+  logic  [Streams-1:0][          HalfW:0] g1_low_q;
+  logic  [Streams-1:0][        HalfW-1:0] g1_base_high_q;
+  logic  [Streams-1:0][OffsetW-HalfW-1:0] g1_offset_high_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -160,15 +162,15 @@ module cur_idx_bwd #(
 
   always_ff @(posedge clk_i) begin
     if (advance && bag_valid_i) begin
-      g1_pass_q           <= g0_pass;
-      g1_weights_q        <= g0_weights;
-      g1_index64_q        <= g0_index64;
-      g1_low_q[0]         <= {1'b0, bag_desc.indices_addr[31:0]} + {1'b0, g0_index_offset[31:0]};
-      g1_low_q[1]         <= {1'b0, bag_desc.weights_addr[31:0]} + {1'b0, g0_weight_offset[31:0]};
-      g1_base_high_q[0]   <= bag_desc.indices_addr[63:32];
-      g1_base_high_q[1]   <= bag_desc.weights_addr[63:32];
-      g1_offset_high_q[0] <= g0_index_offset[50:32];
-      g1_offset_high_q[1] <= g0_weight_offset[50:32];
+      g1_pass_q <= g0_pass;
+      g1_weights_q <= g0_weights;
+      g1_index64_q <= g0_index64;
+      g1_low_q[0] <= {1'b0, bag_desc.indices_addr[HalfW-1:0]} + {1'b0, g0_index_offset[HalfW-1:0]};
+      g1_low_q[1] <= {1'b0, bag_desc.weights_addr[HalfW-1:0]} + {1'b0, g0_weight_offset[HalfW-1:0]};
+      g1_base_high_q[0] <= bag_desc.indices_addr[AddrW-1:HalfW];
+      g1_base_high_q[1] <= bag_desc.weights_addr[AddrW-1:HalfW];
+      g1_offset_high_q[0] <= g0_index_offset[OffsetW-1:HalfW];
+      g1_offset_high_q[1] <= g0_weight_offset[OffsetW-1:HalfW];
     end
   end
 
@@ -197,7 +199,8 @@ module cur_idx_bwd #(
       g2_weights_q <= g1_weights_q;
       for (int s = 0; s < Streams; s++) begin
         g2_span_q[s].addr <= {
-          g1_base_high_q[s] + 32'(g1_offset_high_q[s]) + 32'(g1_low_q[s][32]), g1_low_q[s][31:0]
+          g1_base_high_q[s] + HalfW'(g1_offset_high_q[s]) + HalfW'(g1_low_q[s][HalfW]),
+          g1_low_q[s][HalfW-1:0]
         };
       end
       g2_span_q[0].bytes <= g1_index64_q ? {g1_pass_q.len, 3'b000} : {1'b0, g1_pass_q.len, 2'b00};
