@@ -298,6 +298,10 @@ class Scenario:
             self.image.free(r.cpl_base + m.CPL_BYTES * r.cpl_tail, m.CPL_BYTES)
             for addr, data in self.job_writes.get(id(job), []):
                 self.image.downgrade(addr, len(data))
+            if self.training and hasattr(job, "out_stride") and result.status == m.ST_OK:
+                # The rows below the record's bag count are written exactly, the rest never
+                self.cmd("CUT", job.out_base, job.out_stride, job.dim * m.out_elem_bytes(job.out_fmt),
+                         len(job.bags))
             r.cpl_tail = (r.cpl_tail + 1) % r.cpl_size
             r.done += 1
 

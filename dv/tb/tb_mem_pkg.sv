@@ -40,6 +40,16 @@ package tb_mem_pkg;
   addr_t werr_hi[$];
   logic [1:0] werr_resp[$];
 
+  // Pooled rows of a job cut short: rows below the emitted count are written, the rest never
+  typedef struct {
+    addr_t       base;
+    addr_t       stride;
+    int unsigned size;
+    int unsigned count;
+    int unsigned emitted;
+  } cut_t;
+  cut_t cuts[$];
+
   // Output stream control
   int unsigned tready_pct = 100;
   int unsigned sink_seg = 0;
@@ -176,6 +186,43 @@ package tb_mem_pkg;
     return bad;
   endfunction
 
+  function automatic logic [7:0] read_init_byte(addr_t addr);
+    line_t line;
+    line = init_line(addr & ~addr_t'(LineBytes - 1));
+    return line[8*(addr%LineBytes)+:8];
+  endfunction
+
+  function automatic int unsigned check_cut(cut_t cut, line_t named[addr_t]);
+    for (int unsigned b = 0; b < cut.count; b++) begin
+      for (int unsigned j = 0; j < cut.size; j++) begin
+        addr_t a;
+        addr_t key;
+        logic [7:0] got;
+        logic [7:0] want;
+        bit written;
+        a = cut.base + addr_t'(b) * cut.stride + j;
+        key = a & ~addr_t'(LineBytes - 1);
+        got = read_byte(a);
+        written = wr_touched.exists(key) && wr_touched[key][a-key];
+        if (b < cut.emitted) want = named.exists(key) ? named[key][8*(a-key)+:8] : 8'h00;
+        else want = read_init_byte(a);
+        if (got !== want || (b >= cut.emitted && written)) begin
+          fail($sformatf(
+               "image: bag %0d of %0d emitted, byte %h of its row is %h, expected %h%s",
+               b,
+               cut.emitted,
+               a,
+               got,
+               want,
+               written ? ", and the row was written" : ""
+               ));
+          return 1;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
   // Compare the whole memory with an expected image file: lines of "address value wrote either skip"
   function automatic void check_image(string path);
     int fd;
@@ -185,6 +232,7 @@ package tb_mem_pkg;
     logic [LineBytes-1:0] either;
     logic [LineBytes-1:0] skip;
     bit listed[addr_t];
+    line_t named[addr_t];
     int unsigned lines;
     int unsigned bad;
     fd = $fopen(path, "r");
@@ -200,6 +248,7 @@ package tb_mem_pkg;
         fd, "%h %h %h %h %h", key, value, wrote, either, skip
     ) == 5) begin
       listed[key] = 1'b1;
+      named[key]  = value;
       bad += check_line(key, value, wrote, either, skip);
       lines++;
     end
@@ -209,6 +258,9 @@ package tb_mem_pkg;
     foreach (mem[a]) begin
       if (!listed.exists(a)) bad += check_line(a, init_line(a), '0, '0, '0);
     end
+
+    // Check the rows of jobs cut short, which the image leaves open
+    foreach (cuts[c]) bad += check_cut(cuts[c], named);
     $display("TB: image %s: %0d lines named, %0d lines in memory, %0d bytes differ", path, lines,
              mem.size(), bad);
   endfunction

@@ -576,6 +576,10 @@ module tb_top;
           werr_hi.push_back(b);
           werr_resp.push_back(c[1:0]);
         end
+        "CUT": begin
+          void'($sscanf(line, "%s %h %h %h %h", cmd, a, b, c, d));
+          cuts.push_back('{base: a, stride: b, size: c, count: d, emitted: abort_bags});
+        end
         "IMG": begin
           void'($sscanf(line, "%s %s", cmd, path));
           check_image({image_dir, "/", path});
