@@ -450,7 +450,7 @@ module cur_sls_core #(
       .obeat_data_o  (obeat_data_o)
   );
 
-  // Tie off the training ports in the inference variant
+  // Training ports, tied off in the inference variant
   if (Cfg.training) begin : g_training
     assign upd_rd_valid          = upd_rd_valid_i;
     assign upd_done_valid        = upd_done_valid_i;

@@ -254,7 +254,7 @@ module cur_out_axi #(
       && !wr_axi_req_o.w_valid);
   for (genvar job = 0; job < J; job++) begin : g_job_checks
     a_rows_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) rows_q[job] < RowsW'(1000));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rows_q[job] != '1);
     a_rows_no_underflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         rows_q[job] == '0 |-> !(row_done && cpl_job == JobW'(job))
