@@ -49,6 +49,7 @@ rtl/update/cur_update_rate.sv
 rtl/update/cur_update_ctl_front.sv
 rtl/update/cur_update_ctl_read.sv
 rtl/update/cur_update_ctl_write.sv
+rtl/update/cur_update_ctl_adagrad.sv
 rtl/update/cur_update.sv
 rtl/cur_sls_core.sv
 rtl/cur_sls_train.sv

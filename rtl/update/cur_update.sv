@@ -60,32 +60,6 @@ module cur_update #(
     logic [FpW-1:0]     rate;
   } row_item_t;
 
-  // Adagrad update waiting for its state word and S
-  typedef struct packed {
-    logic [HazW-1:0]    entry;
-    logic [HandleW-1:0] handle;
-    logic [AddrW-1:0]   row_addr;
-    logic [AddrW-1:0]   state_addr;
-    logic [HandleW-1:0] slot;
-    logic [FpW-1:0]     scale;
-  } pend_t;
-
-  typedef struct packed {
-    logic [HazW-1:0]  entry;
-    logic [AddrW-1:0] addr;
-  } state_rd_t;
-
-  typedef struct packed {
-    logic [HazW-1:0]  entry;
-    logic [AddrW-1:0] addr;
-    logic [FpW-1:0]   value;
-  } state_wr_t;
-
-  typedef struct packed {
-    logic [FpW-1:0] value;
-    logic           err;
-  } state_val_t;
-
   // Job fields; the descriptor is read in part
   logic  [JobW-1:0] job;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -299,76 +273,33 @@ module cur_update #(
   /* verilator lint_off UNUSEDSIGNAL */
   claim_t            issue_claim;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic              issue_sum;
 
   assign issue_valid = pipe_valid_q[Stages-1];
   assign issue_entry = pipe_entry_q[Stages-1];
   assign issue_claim = pipe_claim_q[Stages-1];
 
-  // S of a bag for sum and mean, or of each position for weighted sum
-  logic [GradSlots-1:0]          bag_sum_asked_q;
-  logic [GradSlots-1:0]          bag_sum_valid_q;
-  logic [GradSlots-1:0][FpW-1:0] bag_sum_q;
+  // Row reads: SGD rows come from the issue pipeline, Adagrad rows from the rate chain
+  logic                    row_push;
+  row_item_t               row_in;
+  logic                    row_valid;
+  row_item_t               row_head;
+  logic                    row_pop;
+  logic                    row_room;
+  logic                    rate_valid;
+  logic      [   HazW-1:0] rate_entry;
+  logic      [  AddrW-1:0] rate_row_addr;
+  logic      [HandleW-1:0] rate_slot;
+  logic      [    FpW-1:0] rate_scale;
+  logic      [    FpW-1:0] rate;
 
-  assign issue_sum = adagrad && (weighted || !bag_sum_asked_q[issue_claim.handle]);
-
-  // Queues after the issue pipeline
-  logic      row_push;
-  row_item_t row_in;
-  logic      row_valid;
-  row_item_t row_head;
-  logic      row_pop;
-  logic      row_room;
-
-  logic      pend_valid;
-  pend_t     pend_in;
-  pend_t     pend_head;
-  logic      pend_pop;
-  logic      pend_room;
-
-  logic      state_rd_valid;
-  state_rd_t state_rd_in;
-  state_rd_t state_rd_head;
-  logic      state_rd_pop;
-  logic      state_rd_room;
-
-  sreq_t     sreq_in;
-  logic      sreq_pop;
-  logic      sreq_room;
-
-  logic      rate_out_valid;
-  rate_out_t rate_out;
-  /* verilator lint_off UNUSEDSIGNAL */
-  pend_t     shadow_head;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic      shadow_valid;
-  logic      shadow_room;
-  logic      rate_in_valid;
-
-  assign pend_in.entry      = issue_entry;
-  assign pend_in.handle     = issue_claim.handle;
-  assign pend_in.row_addr   = row_addr_q;
-  assign pend_in.state_addr = state_addr_q;
-  assign pend_in.slot       = issue_claim.slot;
-  assign pend_in.scale      = issue_claim.scale;
-
-  assign state_rd_in.entry  = issue_entry;
-  assign state_rd_in.addr   = state_addr_q;
-
-  assign sreq_in.entry      = issue_entry;
-  assign sreq_in.job        = job;
-  assign sreq_in.slot       = issue_claim.slot;
-  assign sreq_in.scale      = issue_claim.scale;
-
-  // SGD rows come from the issue pipeline, Adagrad rows from the rate chain
   always_comb begin
     if (adagrad) begin
-      row_push     = rate_out_valid;
-      row_in.entry = rate_out.entry;
-      row_in.addr  = shadow_head.row_addr;
-      row_in.slot  = shadow_head.slot;
-      row_in.scale = shadow_head.scale;
-      row_in.rate  = rate_out.rate;
+      row_push     = rate_valid;
+      row_in.entry = rate_entry;
+      row_in.addr  = rate_row_addr;
+      row_in.slot  = rate_slot;
+      row_in.scale = rate_scale;
+      row_in.rate  = rate;
     end else begin
       row_push     = issue_valid;
       row_in.entry = issue_entry;
@@ -393,261 +324,88 @@ module cur_update #(
       .out_data_o (row_head)
   );
 
-  cur_update_queue #(
-      .data_t(pend_t),
-      .Depth (Depth)
-  ) u_pending (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (issue_valid && adagrad),
-      .in_ready_o (pend_room),
-      .in_data_i  (pend_in),
-      .out_valid_o(pend_valid),
-      .out_ready_i(pend_pop),
-      .out_data_o (pend_head)
-  );
-
-  cur_fifo #(
-      .data_t(state_rd_t),
-      .Depth (Depth)
-  ) u_state_reads (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (issue_valid && adagrad),
-      .in_ready_o (state_rd_room),
-      .in_data_i  (state_rd_in),
-      .out_valid_o(state_rd_valid),
-      .out_ready_i(state_rd_pop),
-      .out_data_o (state_rd_head),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  logic  sum_req_valid;
-  logic  sum_req_ready;
-  sreq_t sum_req;
-
-  cur_fifo #(
-      .data_t(sreq_t),
-      .Depth (Depth)
-  ) u_sum_reqs (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (issue_valid && issue_sum),
-      .in_ready_o (sreq_room),
-      .in_data_i  (sreq_in),
-      .out_valid_o(sum_req_valid),
-      .out_ready_i(sreq_pop),
-      .out_data_o (sum_req),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  // Requests taken by the ordered sum, in result order
-  logic                sum_order_valid;
-  logic  [HandleW-1:0] sum_order_head;
-  logic                sum_res_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  sres_t               sum_res;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                sum_res_take;
-
-  assign sreq_pop = sum_req_valid && (halt_q || sum_req_ready);
-
-  cur_fifo #(
-      .data_t(logic [HandleW-1:0]),
-      .Depth (Depth)
-  ) u_sum_order (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (sum_req_valid && sum_req_ready && !halt_q),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .in_ready_o (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .in_data_i  (owner_handle_q[sum_req.entry]),
-      .out_valid_o(sum_order_valid),
-      .out_ready_i(sum_res_take),
-      .out_data_o (sum_order_head),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  // Keep S per bag, or queue it per position for weighted sum
-  logic           psum_valid;
-  logic [FpW-1:0] psum_head;
-  logic           psum_pop;
-
-  assign sum_res_take = sum_res_valid;
-
-  cur_fifo #(
-      .data_t(logic [FpW-1:0]),
-      .Depth (Depth)
-  ) u_position_sums (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (sum_res_take && weighted),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .in_ready_o (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .in_data_i  (sum_res.sum),
-      .out_valid_o(psum_valid),
-      .out_ready_i(psum_pop),
-      .out_data_o (psum_head),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bag_sum_asked_q <= '0;
-      bag_sum_valid_q <= '0;
-    end else begin
-      if (new_valid) begin
-        bag_sum_asked_q[new_handle] <= 1'b0;
-        bag_sum_valid_q[new_handle] <= 1'b0;
-      end
-      if (issue_valid && issue_sum && !weighted) begin
-        bag_sum_asked_q[issue_claim.handle] <= 1'b1;
-      end
-      if (sum_res_take && !weighted) begin
-        bag_sum_valid_q[sum_order_head] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (sum_res_take && !weighted) begin
-      bag_sum_q[sum_order_head] <= sum_res.sum;
-    end
-  end
-
-  // Capture state words from their beats
-  logic                     state_beat;
-  state_val_t               state_val_in;
-  logic                     state_val_valid;
-  state_val_t               state_val_head;
-  logic                     state_val_pop;
-  logic       [CreditW-1:0] state_issued_q;
-  logic                     state_rd_fire;
+  // Adagrad state reads, S, rate chain and state writes
+  logic              state_rd_valid;
+  logic              state_rd_pop;
+  logic              state_rd_fire;
+  logic  [ HazW-1:0] state_rd_entry;
+  logic  [AddrW-1:0] state_rd_addr;
+  logic              state_beat;
+  logic              sum_req_valid;
+  logic              sum_req_ready;
+  sreq_t             sum_req;
+  logic              sum_res_valid;
+  sres_t             sum_res;
+  logic              pend_pop;
+  logic              adagrad_room;
+  logic              flush_ready;
+  logic              drain_pend;
+  logic  [ HazW-1:0] flush_entry;
+  logic              wstate_valid;
+  logic              wstate_pop;
+  logic  [ HazW-1:0] wstate_entry;
+  logic  [AddrW-1:0] wstate_addr;
+  logic  [  FpW-1:0] wstate_value;
+  logic              adagrad_busy;
+  logic  [  FpW-1:0] state_word;
 
   // State words are four-byte aligned, so the word is picked by offset / 4
-  assign state_val_in.value = beat_data_i[{beat_i.offset[5:2], 5'b00000}+:FpW];
-  assign state_val_in.err   = (beat_i.status == StatusReadError);
+  assign state_word = beat_data_i[{beat_i.offset[5:2], 5'b00000}+:FpW];
 
-  cur_fifo #(
-      .data_t(state_val_t),
-      .Depth (Depth)
-  ) u_state_values (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (state_beat),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .in_ready_o (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .in_data_i  (state_val_in),
-      .out_valid_o(state_val_valid),
-      .out_ready_i(state_val_pop),
-      .out_data_o (state_val_head),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+  cur_update_ctl_adagrad #(
+      .Depth(Depth)
+  ) u_adagrad (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .halt_i            (halt_q),
+      .weighted_i        (weighted),
+      .job_i             (job),
+      .lr_i              (desc.lr),
+      .eps_i             (desc.eps),
+      .dim_i             (desc.dim),
+      .new_valid_i       (new_valid),
+      .new_handle_i      (new_handle),
+      .issue_valid_i     (issue_valid && adagrad),
+      .issue_room_o      (adagrad_room),
+      .issue_entry_i     (issue_entry),
+      .issue_handle_i    (issue_claim.handle),
+      .issue_slot_i      (issue_claim.slot),
+      .issue_scale_i     (issue_claim.scale),
+      .row_addr_i        (row_addr_q),
+      .state_addr_i      (state_addr_q),
+      .state_rd_valid_o  (state_rd_valid),
+      .state_rd_pop_i    (state_rd_pop),
+      .state_rd_fire_i   (state_rd_fire),
+      .state_rd_entry_o  (state_rd_entry),
+      .state_rd_addr_o   (state_rd_addr),
+      .state_beat_i      (state_beat),
+      .state_beat_value_i(state_word),
+      .state_beat_err_i  (beat_i.status == StatusReadError),
+      .sum_req_valid_o   (sum_req_valid),
+      .sum_req_ready_i   (sum_req_ready),
+      .sum_req_o         (sum_req),
+      .sum_res_valid_i   (sum_res_valid),
+      .sum_res_i         (sum_res),
+      .pend_pop_o        (pend_pop),
+      .flush_ready_o     (flush_ready),
+      .flush_i           (drain_pend),
+      .flush_entry_o     (flush_entry),
+      .rate_valid_o      (rate_valid),
+      .rate_entry_o      (rate_entry),
+      .rate_row_addr_o   (rate_row_addr),
+      .rate_slot_o       (rate_slot),
+      .rate_scale_o      (rate_scale),
+      .rate_o            (rate),
+      .row_pop_i         (adagrad && row_pop),
+      .wstate_valid_o    (wstate_valid),
+      .wstate_pop_i      (wstate_pop),
+      .wstate_entry_o    (wstate_entry),
+      .wstate_addr_o     (wstate_addr),
+      .wstate_value_o    (wstate_value),
+      .busy_o            (adagrad_busy)
   );
 
-  // Start the rate chain once the state word and S are in; the row and state queues must have room
-  // for every operation in the chain, because its output cannot stall
-  logic     [CreditW-1:0] row_credit_q;
-  logic     [CreditW-1:0] wstate_credit_q;
-  logic                   sum_ready;
-  logic     [    FpW-1:0] sum_value;
-  logic                   pend_go;
-  logic                   pend_flush;
-  logic                   drain_pend;
-  rate_in_t               rate_in;
-  logic                   wstate_pop;
-
-  assign sum_ready = weighted ? psum_valid : bag_sum_valid_q[pend_head.handle];
-  assign sum_value = weighted ? psum_head : bag_sum_q[pend_head.handle];
-  assign pend_go    = pend_valid && !halt_q && state_val_valid && !state_val_head.err && sum_ready &&
-      (row_credit_q < CreditW'(Depth)) && (wstate_credit_q < CreditW'(Depth)) && shadow_room;
-  // After a halt an update whose state read never issued leaves at once, and one whose read
-  // did issue waits for its beat, so that every read is collected
-  assign pend_flush = pend_valid && halt_q && drain_pend &&
-      ((state_issued_q == '0) || state_val_valid);
-  assign pend_pop = pend_go || pend_flush;
-  assign state_val_pop = (pend_go || pend_flush) && (state_issued_q != '0);
-  assign psum_pop = (pend_go && weighted) || (halt_q && psum_valid);
-  assign rate_in_valid = pend_go;
   assign issue_pop = adagrad ? pend_pop : row_pop;
-
-  assign rate_in.entry = pend_head.entry;
-  assign rate_in.sum = sum_value;
-  assign rate_in.state = state_val_head.value;
-  assign rate_in.lr = desc.lr;
-  assign rate_in.eps = desc.eps;
-  assign rate_in.dim = desc.dim;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_issued_q  <= '0;
-      row_credit_q    <= '0;
-      wstate_credit_q <= '0;
-    end else begin
-      state_issued_q  <= state_issued_q + CreditW'(state_rd_fire) - CreditW'(state_val_pop);
-      row_credit_q    <= row_credit_q + CreditW'(rate_in_valid) - CreditW'(adagrad && row_pop);
-      wstate_credit_q <= wstate_credit_q + CreditW'(rate_in_valid) - CreditW'(wstate_pop);
-    end
-  end
-
-  cur_update_rate u_rate (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (rate_in_valid),
-      .in_i       (rate_in),
-      .out_valid_o(rate_out_valid),
-      .out_o      (rate_out)
-  );
-
-  cur_update_queue #(
-      .data_t(pend_t),
-      .Depth (Depth)
-  ) u_shadow (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (rate_in_valid),
-      .in_ready_o (shadow_room),
-      .in_data_i  (pend_head),
-      .out_valid_o(shadow_valid),
-      .out_ready_i(rate_out_valid),
-      .out_data_o (shadow_head)
-  );
-
-  // State writes after the rate chain
-  logic      wstate_valid;
-  state_wr_t wstate_in;
-  state_wr_t wstate_head;
-  logic      wstate_room;
-
-  assign wstate_in.entry = rate_out.entry;
-  assign wstate_in.addr  = shadow_head.state_addr;
-  assign wstate_in.value = rate_out.state;
-
-  cur_update_queue #(
-      .data_t(state_wr_t),
-      .Depth (Depth)
-  ) u_state_writes (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (rate_out_valid),
-      .in_ready_o (wstate_room),
-      .in_data_i  (wstate_in),
-      .out_valid_o(wstate_valid),
-      .out_ready_i(wstate_pop),
-      .out_data_o (wstate_head)
-  );
 
   // Gradient rows
   logic                   grad_rd_valid;
@@ -789,8 +547,8 @@ module cur_update #(
       .state_valid_i(state_rd_valid),
       .state_pop_o  (state_rd_pop),
       .state_fire_o (state_rd_fire),
-      .state_entry_i(state_rd_head.entry),
-      .state_addr_i (state_rd_head.addr),
+      .state_entry_i(state_rd_entry),
+      .state_addr_i (state_rd_addr),
       .ctx_valid_o  (ctx_valid),
       .ctx_ready_i  (ctx_ready),
       .ctx_o        (ctx),
@@ -837,9 +595,9 @@ module cur_update #(
       .row_data_i      (row_wdata),
       .state_valid_i   (wstate_valid),
       .state_pop_o     (wstate_pop),
-      .state_entry_i   (wstate_head.entry),
-      .state_addr_i    (wstate_head.addr),
-      .state_value_i   (wstate_head.value),
+      .state_entry_i   (wstate_entry),
+      .state_addr_i    (wstate_addr),
+      .state_value_i   (wstate_value),
       .swallow_ready_o (swallow_ready),
       .swallow_i       (drain_swallow),
       .drop_ready_o    (drop_ready),
@@ -883,7 +641,7 @@ module cur_update #(
       if (swallow_ready) drain_swallow = 1'b1;
       else if (drop_ready) drain_wstate = 1'b1;
       else if (row_valid && !piece) drain_row = 1'b1;
-      else if (pend_valid && ((state_issued_q == '0) || state_val_valid)) drain_pend = 1'b1;
+      else if (flush_ready) drain_pend = 1'b1;
       else drain_claim = 1'b1;
     end
   end
@@ -896,13 +654,13 @@ module cur_update #(
       drain_entry     = row_wcmd.tag[HazW-1:0];
       drain_clear_row = 1'b1;
     end else if (drain_wstate) begin
-      drain_entry       = wstate_head.entry;
+      drain_entry       = wstate_entry;
       drain_clear_state = 1'b1;
     end else if (drain_row) begin
       drain_entry     = row_head.entry;
       drain_clear_row = 1'b1;
-    end else if (pend_flush) begin
-      drain_entry       = pend_head.entry;
+    end else if (drain_pend) begin
+      drain_entry       = flush_entry;
       drain_clear_row   = 1'b1;
       drain_clear_state = 1'b1;
     end
@@ -957,7 +715,7 @@ module cur_update #(
       event_row_entry_q   <= '0;
       event_write_entry_q <= '0;
     end else begin
-      event_state_q       <= state_beat && state_val_in.err;
+      event_state_q       <= state_beat && (beat_i.status == StatusReadError);
       event_row_q         <= rdone_valid && rdone.err;
       event_write_q       <= wresp_valid_i && wresp_i.err;
       event_state_entry_q <= beat_i.win[HazW-1:0];
@@ -1034,9 +792,7 @@ module cur_update #(
   logic drained;
 
   assign drained = end_seen && table_idle && !claim_valid && (pipe_valid_q == '0) && !row_valid &&
-      !pend_valid && !state_rd_valid && !sum_req_valid && !sum_order_valid && !psum_valid &&
-      !state_val_valid && !shadow_valid && !wstate_valid && !writes_busy &&
-      (rows_q == '0) && (row_credit_q == '0) && (wstate_credit_q == '0) && !rd_valid_o &&
+      !adagrad_busy && !writes_busy && (rows_q == '0) && !rd_valid_o &&
       (wait_row_q == '0) && (wait_state_q == '0) && !event_state_q && !event_row_q &&
       !event_write_q && !front_stop_valid;
   assign finish = drained && !done_valid_q;
@@ -1135,15 +891,12 @@ module cur_update #(
   a_halt_loads :
   assert property (@(posedge clk_i) disable iff (!rst_ni) halt_q |-> !new_valid);
 
-  // Queues never overflow, because the credits cover them
-  a_pending_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid && adagrad |-> pend_room && state_rd_room && sreq_room);
-
+  // The row queue never overflows, because the credits cover it
   a_rows_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_push |-> row_room);
 
-  a_state_writes_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rate_out_valid |-> wstate_room && shadow_valid);
+  a_adagrad_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid && adagrad |-> adagrad_room);
 `endif
 
 endmodule

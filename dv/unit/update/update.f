@@ -19,5 +19,6 @@ rtl/update/cur_update_hazard.sv
 rtl/update/cur_update_ctl_front.sv
 rtl/update/cur_update_ctl_read.sv
 rtl/update/cur_update_ctl_write.sv
+rtl/update/cur_update_ctl_adagrad.sv
 rtl/update/cur_update.sv
 dv/unit/update/tb_update.sv
