@@ -5,14 +5,25 @@ cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
 units=${MUTANT_UNITS:-all}
+ids=${MUTANT_IDS:-all}
 limit=${MUTANT_TIMEOUT:-900}
 jobs=${MUTANT_JOBS:-4}
 root=$PWD
-work=$root/build/mutants
+work=$root/${MUTANT_WORK:-build/mutants}
 python=$root/build/venv/bin/python
 sim=$(make -s -C "$root" print-sim)
 rm -rf "$work/results"
-mkdir -p "$work/results"
+mkdir -p "$work/results" "$work/bin"
+
+# Wrap timeout to record how each timed run in a test script ends. A run stopped by its
+# wall-clock limit is no kill, so only a run that fails on its own counts.
+real_timeout=$(command -v timeout)
+printf '%s\n' '#!/usr/bin/env bash' \
+  "\"$real_timeout\" \"\$@\"" \
+  'status=$?' \
+  '[ "$status" -ne 0 ] && [ -n "${MUTANT_RUNS:-}" ] && echo "$status $*" >> "$MUTANT_RUNS"' \
+  'exit "$status"' > "$work/bin/timeout"
+chmod +x "$work/bin/timeout"
 
 run_one() {
   local id=$1 file=$2 line=$3 operator=$4 old=$5 new=$6 test=$7
@@ -20,6 +31,8 @@ run_one() {
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r rtl dv tools syn formal Makefile "$copy"/
+  mkdir -p "$copy/build"
+  ln -s "$root/build/venv" "$copy/build/venv"
 
   # Apply the fault at its line, or where the old text moved to
   if ! "$python" dv/mutants/apply.py "$copy/$file" "$copy/$file" "$old" "$new" "$line" 2> /dev/null; then
@@ -28,11 +41,21 @@ run_one() {
     return
   fi
 
-  # A mutant that does not build is no kill
-  if ! (cd "$copy" && slang --quiet --top cur_build_default -f rtl/cur_sls_infer.f \
-    syn/builds/cur_build_default.sv > "$copy/build.log" 2>&1); then
+  # A mutant that does not build is no kill; check each variant whose file list holds the file
+  local variant built=0
+  for variant in infer:default train:train_default; do
+    grep -qx "$file" "$copy/rtl/cur_sls_${variant%%:*}.f" || continue
+    if ! (cd "$copy" && slang --quiet --top "cur_build_${variant#*:}" -f "rtl/cur_sls_${variant%%:*}.f" \
+      "syn/builds/cur_build_${variant#*:}.sv" >> "$copy/build.log" 2>&1); then
+      echo "broken" > "$result"
+      echo "$id: does not build"
+      return
+    fi
+    built=1
+  done
+  if [ "$built" -eq 0 ]; then
     echo "broken" > "$result"
-    echo "$id: does not build"
+    echo "$id: $file is in no build's file list"
     return
   fi
 
@@ -42,9 +65,22 @@ run_one() {
     *@*) cmd=("$python" dv/run_tests.py --only "${test%@*}" --build "${test#*@}" --jobs 1) ;;
     *) cmd=("$python" dv/run_tests.py --only "$test" --build default --jobs 1) ;;
   esac
-  (cd "$copy" && CUR_SIM="$sim" CUR_BUILD_DIR="$copy/build/dv" timeout "$limit" "${cmd[@]}" > "$copy/test.log" 2>&1)
+  local start=$SECONDS
+  (cd "$copy" && PATH="$work/bin:$PATH" MUTANT_RUNS="$copy/runs" CUR_SIM="$sim" \
+    CUR_BUILD_DIR="$copy/build/dv" "$real_timeout" "$limit" "${cmd[@]}" > "$copy/test.log" 2>&1)
   local status=$?
-  if [ "$status" -eq 124 ]; then
+  echo "$((SECONDS - start))" > "$result.seconds"
+
+  # Sort a failure into a kill or a time-out
+  local failed_runs=0 timed_runs=0
+  if [ -f "$copy/runs" ]; then
+    failed_runs=$(grep -vc '^124 ' "$copy/runs")
+    timed_runs=$(grep -c '^124 ' "$copy/runs")
+  fi
+  if grep -q "simulator timed out" "$copy/test.log"; then
+    timed_runs=$((timed_runs + 1))
+  fi
+  if [ "$status" -ne 0 ] && [ "$failed_runs" -eq 0 ] && { [ "$status" -eq 124 ] || [ "$timed_runs" -gt 0 ]; }; then
     echo "survived" > "$result"
     echo "$id: SURVIVED $file:$line $operator against $test (wall-clock time-out, no kill)"
   elif [ "$status" -ne 0 ]; then
@@ -60,6 +96,9 @@ echo "mutants: deliberate test bugs, each applied to a copy of the RTL, $jobs at
 running=0
 while IFS=$'\t' read -r id unit file line kind operator old new test; do
   case $id in \#* | id) continue ;; esac
+  if [ "$ids" != all ] && ! grep -qw "$id" <<< "$ids"; then
+    continue
+  fi
   if grep -qx "$id" dv/mutants/equivalent.txt 2>/dev/null; then
     if bash dv/mutants/equiv.sh "$id" > "$work/results/$id.log" 2>&1; then
       echo "equivalent" > "$work/results/$id"
