@@ -219,6 +219,7 @@ class Scenario:
                     self.row_beats_exact = False
                 if self.training:
                     result = self.expect_pooled_rows(job, result)
+                    self.watch_rows(r, job)
             seg.append(("J", ring))
             if not self.training:
                 for beat in m.stream_beats(job, result, ring):
@@ -246,6 +247,16 @@ class Scenario:
         if failed is None:
             return result
         return m.Result(m.ST_WRITE_ERROR, result.bags[:failed], failed, 0)
+
+    def watch_rows(self, r, job):
+        """Have the testbench check the job's writes against the write of its record."""
+        if not job.bags or job.descriptor_error():
+            return
+        size = job.dim * m.out_elem_bytes(job.out_fmt)
+        first = job.out_base & ~(m.LINE - 1)
+        last = (job.out_base + job.out_stride * (len(job.bags) - 1) + size - 1) | (m.LINE - 1)
+        slot = (r.cpl_tail + len(r.pending)) % r.cpl_size
+        self.cmd("ROWS", r.cpl_base + m.CPL_BYTES * slot, first, last)
 
     def doorbell(self, ring):
         self.write(ring_reg(ring, DESC_TAIL), self.rings[ring].tail)

@@ -47,6 +47,18 @@ module tb_axi_wr #(
   int unsigned outstanding = 0;
   int unsigned peak_outstanding = 0;
 
+  // Address span of each burst whose response has not been accepted
+  addr_t       span_first           [logic    [IdW-1:0]];
+  addr_t       span_last            [logic    [IdW-1:0]];
+
+  // Some outstanding burst touches [first, last]
+  function automatic bit outstanding_in(addr_t first, addr_t last);
+    foreach (span_first[id]) begin
+      if (span_first[id] <= last && first <= span_last[id]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Burst in progress: an AW accepted and its last W beat not yet
   function automatic bit mid_burst();
     return bursts.size() != 0;
@@ -85,6 +97,8 @@ module tb_axi_wr #(
       bursts.delete();
       bresps.delete();
       foreach (busy[i]) busy[i] = 1'b0;
+      span_first.delete();
+      span_last.delete();
       outstanding = 0;
       rsp_o       <= '0;
       since_reset <= 0;
@@ -96,6 +110,8 @@ module tb_axi_wr #(
       // Retire the response on the bus, which frees its ID
       if (rsp_o.b_valid && req_i.b_ready) begin
         busy[rsp_o.b.id] = 1'b0;
+        span_first.delete(rsp_o.b.id);
+        span_last.delete(rsp_o.b.id);
         b_count++;
         outstanding--;
       end
@@ -110,6 +126,8 @@ module tb_axi_wr #(
         b.beat = 0;
         b.resp = 2'b00;
         busy[b.id] = 1'b1;
+        span_first[b.id] = b.addr;
+        span_last[b.id] = b.addr + addr_t'((b.len + 1) * BusBytes - 1);
         bursts.push_back(b);
         aw_count++;
         outstanding++;

@@ -80,6 +80,63 @@ module tb_top;
   function automatic int unsigned write_peak();
     return wr_mem.peak_outstanding;
   endfunction
+
+  // Pooled-row spans of forward jobs, keyed by the address of their completion record
+  typedef struct {
+    addr_t record;
+    addr_t first;
+    addr_t last;
+  } span_watch_t;
+  span_watch_t span_open  [$];
+  span_watch_t span_closed[$];
+
+  function automatic void watch_rows(addr_t record, addr_t first, addr_t last);
+    span_open.push_back('{record: record, first: first, last: last});
+  endfunction
+
+  function automatic void drop_watches();
+    span_open.delete();
+  endfunction
+
+  function automatic int unsigned watched_records();
+    return span_closed.size();
+  endfunction
+
+  function automatic int unsigned open_records();
+    return span_open.size();
+  endfunction
+
+  // A record may only be written once every write of its job has its response, and the job
+  // writes nothing after it
+  always @(posedge clk) begin
+    if (rst_n && idx_req.aw_valid && idx_rsp.aw_ready) begin
+      int found;
+      found = -1;
+      foreach (span_open[i]) begin
+        if (found < 0 && span_open[i].record == idx_req.aw.addr) found = i;
+      end
+      if (found >= 0) begin
+        if (wr_mem.outstanding_in(span_open[found].first, span_open[found].last))
+          fail($sformatf(
+               "record at %h written while a pooled-row write of its job has no response",
+               idx_req.aw.addr
+               ));
+        span_closed.push_back(span_open[found]);
+        span_open.delete(found);
+      end
+    end
+    if (rst_n && wr_req.aw_valid && wr_rsp.aw_ready) begin
+      foreach (span_closed[i]) begin
+        if (span_closed[i].first <= wr_req.aw.addr + RowBeatBytes * (wr_req.aw.len + 1) - 1 &&
+            wr_req.aw.addr <= span_closed[i].last)
+          fail($sformatf(
+               "write burst at %h after the record of its job at %h",
+               wr_req.aw.addr,
+               span_closed[i].record
+               ));
+      end
+    end
+  end
 `else
   // Device under test
   cur_sls_infer #(
@@ -112,6 +169,20 @@ module tb_top;
   endfunction
 
   function automatic int unsigned write_peak();
+    return 0;
+  endfunction
+
+  function automatic void watch_rows(addr_t record, addr_t first, addr_t last);
+  endfunction
+
+  function automatic void drop_watches();
+  endfunction
+
+  function automatic int unsigned watched_records();
+    return 0;
+  endfunction
+
+  function automatic int unsigned open_records();
     return 0;
   endfunction
 `endif
@@ -500,6 +571,7 @@ module tb_top;
         end
         "RST": begin
           void'($sscanf(line, "%s %h", cmd, a));
+          drop_watches();
           rst_n <= 1'b0;
           repeat (a) @(posedge clk);
           rst_n <= 1'b1;
@@ -580,6 +652,10 @@ module tb_top;
           void'($sscanf(line, "%s %h %h %h %h", cmd, a, b, c, d));
           cuts.push_back('{base: a, stride: b, size: c, count: d, emitted: abort_bags});
         end
+        "ROWS": begin
+          void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
+          watch_rows(a, b, c);
+        end
         "IMG": begin
           void'($sscanf(line, "%s %s", cmd, path));
           check_image({image_dir, "/", path});
@@ -635,6 +711,8 @@ module tb_top;
     if (Cfg.training) begin
       dump_changes({image_dir, "/image.txt"});
       $display("METRIC write_peak %0d", write_peak());
+      $display("TB: %0d records checked after the responses of their writes, %0d never written",
+               watched_records(), open_records());
     end
     $display("METRIC row_beats %0d", row_beats);
     $display("METRIC beat_slot_pct %0d", beat_slot_percent());
