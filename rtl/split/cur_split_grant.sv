@@ -157,17 +157,17 @@ module cur_split_grant #(
   end
 
   // Find free aligned groups with room for another chunk
-  logic [     R-1:0][        S-1:0]              free_q;
-  logic [     R-1:0][    WorkW-1:0]              active_q;
-  logic [     R-1:0][    WorkW-1:0]              done_q;
-  logic [     R-1:0][    WorkW-1:0]              work_q;
-  logic [LinesW-1:0]                             group_lines_q [MaxReducers][S] [Tenants];
-  logic [       1:0]                             group_log2_q  [MaxReducers][S];
-  logic [     R-1:0][        S-1:0]              tenant_head_q;
-  logic [     R-1:0][        S-1:0][TenantW-1:0] tenants_q;
-  logic [     R-1:0]                             has;
-  logic [     R-1:0][$clog2(S)-1:0]              base;
-  logic [     S-1:0]                             group_mask;
+  logic [          R-1:0][        S-1:0]              free_q;
+  logic [          R-1:0][    WorkW-1:0]              active_q;
+  logic [          R-1:0][    WorkW-1:0]              done_q;
+  logic [          R-1:0][    WorkW-1:0]              work_q;
+  logic [     LinesW-1:0]                             group_lines_q [MaxReducers][S] [Tenants];
+  logic [            1:0]                             group_log2_q  [MaxReducers][S];
+  logic [MaxReducers-1:0][        S-1:0]              tenant_head_q;
+  logic [MaxReducers-1:0][        S-1:0][TenantW-1:0] tenants_q;
+  logic [          R-1:0]                             has;
+  logic [          R-1:0][$clog2(S)-1:0]              base;
+  logic [          S-1:0]                             group_mask;
 
   assign group_mask = S'((1 << (1 << g2_log2_group_q)) - 1);
 
