@@ -42,7 +42,6 @@ BUILDS = {
     "train_largest": dict(define="CfgTrainingLargest", ports=4, reducers=16, lanes=32, reads=256,
                           jobs=8, training=True),
 }
-TRAIN_BUILDS = [name for name, cfg in BUILDS.items() if cfg.get("training")]
 
 POLL_LIMIT = 400000
 
@@ -220,6 +219,8 @@ class Scenario:
                 if self.training:
                     result = self.expect_pooled_rows(job, result)
                     self.watch_rows(r, job)
+                    if result.status == m.ST_WRITE_ERROR:
+                        self.row_beats_exact = False
             seg.append(("J", ring))
             if not self.training:
                 for beat in m.stream_beats(job, result, ring):
