@@ -16,10 +16,11 @@ rm -rf "$work/results"
 mkdir -p "$work/results" "$work/bin"
 
 # Wrap timeout to record how each timed run in a test script ends. A run stopped by its
-# wall-clock limit is no kill, so only a run that fails on its own counts.
+# wall-clock limit is no kill, so only a run that fails on its own counts. The wrapped runs stay
+# in the process group of their test, so that the whole test can be stopped at once.
 real_timeout=$(command -v timeout)
 printf '%s\n' '#!/usr/bin/env bash' \
-  "\"$real_timeout\" \"\$@\"" \
+  "\"$real_timeout\" --foreground \"\$@\"" \
   'status=$?' \
   '[ "$status" -ne 0 ] && [ -n "${MUTANT_RUNS:-}" ] && echo "$status $*" >> "$MUTANT_RUNS"' \
   'exit "$status"' > "$work/bin/timeout"
@@ -65,9 +66,21 @@ run_one() {
     *@*) cmd=("$python" dv/run_tests.py --only "${test%@*}" --build "${test#*@}" --jobs 1) ;;
     *) cmd=("$python" dv/run_tests.py --only "$test" --build default --jobs 1) ;;
   esac
-  local start=$SECONDS
+  local start=$SECONDS test_pid
   (cd "$copy" && PATH="$work/bin:$PATH" MUTANT_RUNS="$copy/runs" CUR_SIM="$sim" \
-    CUR_BUILD_DIR="$copy/build/dv" "$real_timeout" "$limit" "${cmd[@]}" > "$copy/test.log" 2>&1)
+    CUR_BUILD_DIR="$copy/build/dv" exec "$real_timeout" "$limit" "${cmd[@]}" > "$copy/test.log" 2>&1) &
+  test_pid=$!
+
+  # Stop the test at its first failing run, which is already a kill. Timeout leads a process
+  # group of its own, which holds the test script and its simulations.
+  while kill -0 "$test_pid" 2> /dev/null; do
+    if [ -f "$copy/runs" ] && grep -qv '^124 ' "$copy/runs"; then
+      kill -TERM -- "-$test_pid" 2> /dev/null
+      break
+    fi
+    sleep 2
+  done
+  wait "$test_pid"
   local status=$?
   echo "$((SECONDS - start))" > "$result.seconds"
 
