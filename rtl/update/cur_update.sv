@@ -72,7 +72,7 @@ module cur_update #(
   assign adagrad  = desc.adagrad;
   assign weighted = (desc.pool == PoolWeighted);
 
-  // Stop state: the earliest failing position, and whether a read or write error halts issue
+  // Earliest failing position and halt
   logic                  stop_q;
   status_e               stop_status_q;
   logic    [   BagW-1:0] stop_bag_q;
@@ -195,7 +195,7 @@ module cur_update #(
   logic [Entries-1:0][       31:0] owner_pos_q;
   logic [Entries-1:0][HandleW-1:0] owner_handle_q;
 
-  // Credits of the queue after the issue pipeline: row reads for SGD, pending updates for Adagrad
+  // Credits of the row queue (SGD) or the pending queue (Adagrad)
   logic [CreditW-1:0]              issue_credit_q;
   logic                            issue_pop;
   logic                            claim_take;
@@ -222,8 +222,8 @@ module cur_update #(
     end
   end
 
-  // Issue pipeline: row and state addresses. The row multiply takes 16x8 partial products, then
-  // 16x16 products, then the cross terms and the full product, as in the gather.
+  // Compute row and state addresses. The row multiply takes 16x8 partial products, then 16x16
+  // products, then the cross terms and the full product.
   logic   [Stages-1:0]                 pipe_valid_q;
   logic   [Stages-1:0][HazW-1:0]       pipe_entry_q;
   claim_t [Stages-1:0]                 pipe_claim_q;
@@ -278,7 +278,7 @@ module cur_update #(
   assign issue_entry = pipe_entry_q[Stages-1];
   assign issue_claim = pipe_claim_q[Stages-1];
 
-  // Row reads: SGD rows come from the issue pipeline, Adagrad rows from the rate chain
+  // Queue row reads. SGD rows come from the issue pipeline and Adagrad rows from the rate chain.
   logic                    row_push;
   row_item_t               row_in;
   logic                    row_valid;
@@ -698,7 +698,7 @@ module cur_update #(
     end
   end
 
-  // Errors found after the front: resolve the entry to its position first
+  // Register errors found after the front, then look up their positions
   logic            event_state_q;
   logic            event_row_q;
   logic            event_write_q;

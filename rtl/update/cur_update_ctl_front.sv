@@ -325,7 +325,7 @@ module cur_update_ctl_front #(
     end
   end
 
-  // Issue the bag's gradient load with its first update; a halt cancels a load not yet taken
+  // Issue the bag's gradient load with its first update. A halt cancels a load not yet taken.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_valid_q  <= 1'b0;

@@ -157,7 +157,7 @@ module cur_update_hazard #(
     end
   end
 
-  // Count places; a woken index keeps its place until its data has been read
+  // Count places. A woken index keeps its place until its data has been read.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_q <= '1;
@@ -186,7 +186,7 @@ module cur_update_hazard #(
       .rdata_o     (read_data)
   );
 
-  // Queue woken indices; every queued place is held, so the queue cannot overflow
+  // Queue woken indices. The queue cannot overflow because every queued place is held.
   cur_fifo #(
       .data_t(logic [WakeW-1:0]),
       .Depth (Places)
