@@ -42,6 +42,9 @@ module cur_split_grant #(
   localparam int unsigned Windows = Cfg.window;
   localparam int unsigned Quarters = (R + 3) / 4;
   localparam int unsigned Feeds = (R >= P) ? 1 : P / R;
+  // Free a group at the gather's report only where one port feeds its reducer, because two
+  // ports could deliver the rows of two chunks of one group in either order.
+  localparam bit EarlyFree = (Feeds == 1);
   localparam int unsigned WorkW = 24;
   localparam int unsigned LinesW = InChunkW + LineW + 1;
   localparam int unsigned LaneLog2 = $clog2(Cfg.lanes);
@@ -312,13 +315,16 @@ module cur_split_grant #(
         released =
             group_lines_q[r][drained[$clog2(S)-1:0]][tenant_head_q[r][drained[$clog2(S)-1:0]]];
         for (int p = 0; p < P; p++) begin
-          if (issued_valid_i[p] && (issued_reducer_i[p] == RedW'(r))) begin
+          if (EarlyFree && issued_valid_i[p] && (issued_reducer_i[p] == RedW'(r))) begin
             logic [$clog2(S)-1:0] slot;
             slot = issued_slot_i[p][$clog2(S)-1:0];
             free = free | (S'((1 << (1 << group_log2_q[r][slot])) - 1) << slot);
           end
         end
         if (slot_free_valid_i[r]) begin
+          if (!EarlyFree) begin
+            free = free | (S'((1 << (1 << slot_free_i[r].log2_group)) - 1) << slot_free_i[r].slot);
+          end
           active = active - WorkW'(released);
           done   = (done > WorkW'(released)) ? done - WorkW'(released) : '0;
           tenant_head_q[r][drained[$clog2(S)-1:0]] <= !tenant_head_q[r][drained[$clog2(S)-1:0]];
@@ -418,7 +424,7 @@ module cur_split_grant #(
   for (genvar p = 0; p < P; p++) begin : g_issued_check
     a_issued_busy_group :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        issued_valid_i[p] |->
+        EarlyFree && issued_valid_i[p] |->
         (free_q[issued_reducer_i[p]] & (S'((1 << (1 << group_log2_q[issued_reducer_i[p]][
         issued_slot_i[p][$clog2(
         S
