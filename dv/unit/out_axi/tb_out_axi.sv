@@ -61,11 +61,30 @@ module tb_out_axi;
   byte unsigned expected[longint unsigned];
   byte unsigned written[longint unsigned];
   int errors = 0;
+  int write_errors = 0;
 
   task automatic fail(string message);
     errors++;
     if (errors <= 20) $display("ERROR: %0t %s", $time, message);
   endtask
+
+  // Jobs: output layout, bags, and the completion that ends each
+  typedef struct {
+    int              job;
+    longint unsigned base;
+    int              stride;
+    int              dim;
+    int              fmt;
+    int              bags;
+    int              fail_first;   // bags whose writes answer SLVERR, or -1
+    int              fail_second;
+  } plan_t;
+
+  plan_t active[Jobs];
+  int failed_min[Jobs];
+  int burst_bag[256];
+  bit optional[longint unsigned];
+
 
   // Memory timing: ready percentages and response latency
   int aw_ready_pct = 70;
@@ -119,9 +138,16 @@ module tb_out_axi;
         if (id_busy[id] && b_due[id] != 0 && b_due[id] <= cycle) pick = id;
       end
       if (pick >= 0) begin
+        int job;
+        bit error;
+        job = b_job[pick];
+        error = job >= 0 && (burst_bag[pick] == active[job].fail_first ||
+                             burst_bag[pick] == active[job].fail_second);
+        if (error && (failed_min[job] < 0 || burst_bag[pick] < failed_min[job]))
+          failed_min[job] = burst_bag[pick];
         wr_rsp.b_valid <= 1'b1;
         wr_rsp.b.id    <= WrIdW'(pick);
-        wr_rsp.b.resp  <= AxiRespOkay;
+        wr_rsp.b.resp  <= error ? AxiRespSlverr : AxiRespOkay;
         id_busy[pick] = 1'b0;
         b_due[pick]   = 0;
         if (b_job[pick] >= 0) bursts_open[b_job[pick]]--;
@@ -169,6 +195,12 @@ module tb_out_axi;
           head = aw_queue[0];
           base = head.addr + 64 * w_beat;
           if (wr_req.w.strb == '0) fail("W beat without strobes");
+          if (w_beat == 0 && head.job >= 0) begin
+            longint unsigned first;
+            first = base;
+            while (!wr_req.w.strb[first-base]) first++;
+            burst_bag[head.id] = int'((first - active[head.job].base) / active[head.job].stride);
+          end
           for (int n = 0; n < 64; n++) begin
             if (wr_req.w.strb[n]) begin
               if (!expected.exists(base + n))
@@ -189,15 +221,6 @@ module tb_out_axi;
     end
   end
 
-  // Jobs: output layout, bags, and the completion that ends each
-  typedef struct {
-    int              job;
-    longint unsigned base;
-    int              stride;
-    int              dim;
-    int              fmt;
-    int              bags;
-  } plan_t;
 
   plan_t plans[$];
   int jobs_done = 0;
@@ -288,8 +311,35 @@ module tb_out_axi;
         plan = plans.pop_front();
         if (done.job != JobW'(plan.job))
           fail($sformatf("completion of job %0d, expected %0d", done.job, plan.job));
-        if (done.status != StatusOk || done.bags != BagW'(plan.bags))
-          fail("completion status or bag count");
+        if (failed_min[plan.job] >= 0) begin
+          if (done.status != StatusWriteError || done.error_bag != BagW'(failed_min[plan.job]) ||
+              done.bags != BagW'(failed_min[plan.job]) || done.error_pos != '0)
+            fail($sformatf(
+                 "job %0d: status %h at bag %0d, expected a write error at bag %0d",
+                 plan.job,
+                 done.status,
+                 done.error_bag,
+                 failed_min[plan.job]
+                 ));
+
+          // Rows from the failed bag on may or may not land
+          for (int bag = failed_min[plan.job]; bag < plan.bags; bag++) begin
+            longint unsigned row;
+            row = plan.base + longint'(bag) * plan.stride;
+            for (int n = 0; n < plan.dim * ((plan.fmt == OutFp32) ? 4 : 2); n++)
+            optional[row+n] = 1'b1;
+          end
+          write_errors++;
+        end else if (done.status != StatusOk || done.bags != BagW'(plan.bags)) begin
+          fail($sformatf(
+               "job %0d: status %h bags %0d error bag %0d, expected %0d bags",
+               plan.job,
+               done.status,
+               done.bags,
+               done.error_bag,
+               plan.bags
+               ));
+        end
         if (bursts_open[plan.job] != 0 || aw_queue.size() != 0 && aw_queue[0].job == plan.job)
           fail($sformatf("job %0d completed with %0d bursts open", plan.job, bursts_open[plan.job]
                ));
@@ -311,6 +361,7 @@ module tb_out_axi;
     missing = 0;
     foreach (expected[addr]) begin
       if (!written.exists(addr)) begin
+        if (optional.exists(addr)) continue;
         missing++;
         if (missing <= 5) fail($sformatf("%s: byte %h never written", phase, addr));
       end else if (written[addr] != expected[addr]) begin
@@ -318,8 +369,8 @@ module tb_out_axi;
              ));
       end
     end
-    $display("%s: %0d bytes checked, %0d jobs, %0d update writes", phase, expected.num(),
-             jobs_done, upd_answered);
+    $display("%s: %0d bytes checked, %0d jobs, %0d with write errors, %0d update writes", phase,
+             expected.num(), jobs_done, write_errors, upd_answered);
   endtask
 
   function automatic plan_t random_plan(int job, int number);
@@ -330,12 +381,20 @@ module tb_out_axi;
     if (plan.fmt != OutFp32 && plan.dim == 1024) plan.dim = 1023;
     plan.bags = $urandom_range(20, 1);
     plan.stride = plan.dim * ((plan.fmt == OutFp32) ? 4 : 2) + $urandom_range(70);
+    plan.fail_first = -1;
+    plan.fail_second = -1;
+    if (number % 5 == 3) begin
+      plan.fail_first  = $urandom_range(plan.bags - 1);
+      plan.fail_second = $urandom_range(plan.bags - 1);
+    end
     plan.base = FwdBase + (longint'(job) << 28) + longint'(number) * 64'h10_0000 +
         $urandom_range(8191);
     return plan;
   endfunction
 
   task automatic set_job(plan_t plan);
+    active[plan.job] = plan;
+    failed_min[plan.job] = -1;
     job_table[plan.job] = '0;
     job_table[plan.job].desc.out_base = plan.base;
     job_table[plan.job].desc.out_stride = plan.stride;
@@ -403,7 +462,9 @@ module tb_out_axi;
           stride: 1024 + 64,
           dim: 256,
           fmt: OutFp32,
-          bags: 200
+          bags: 200,
+          fail_first: -1,
+          fail_second: -1
       };
       while (job_busy[0]) @(negedge clk);
       set_job(plan);
