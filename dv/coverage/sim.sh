@@ -8,11 +8,6 @@ workdir=$2
 seed=$3
 shift 3
 
-# Assertions that Verilator reports falsely. a_table_stable compares a wide job table entry with
-# its $past value inside a generate loop, and Verilator flags it every cycle although a monitor
-# shows the entry unchanged while held. The simulator of make test still checks it.
-waived='\.a_table_stable:'
-
 # Pick the binary of the build named by the configuration define
 case "${define#+define+CUR_CFG=}" in
   CfgDefault) build=default ;;
@@ -32,10 +27,8 @@ fi
 
 # Leave error counting to the testbench, and write coverage into the test's own folder
 "$binary" +verilator+seed+"$((seed + 1))" +verilator+error+limit+1000000000 \
-  +verilator+coverage+file+"$workdir/coverage.dat" "$@" 2>&1 |
-  awk -v waived="$waived" '$0 ~ waived { n++; next } { print } END { if (n) print "waived assertion reports: " n }' \
-    >"$workdir/verilator.log"
-status=${PIPESTATUS[0]}
+  +verilator+coverage+file+"$workdir/coverage.dat" "$@" >"$workdir/verilator.log" 2>&1
+status=$?
 cat "$workdir/verilator.log"
 
 # Verilator exits 0 after failed assertions, so look for them in the log
