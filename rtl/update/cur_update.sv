@@ -163,6 +163,8 @@ module cur_update #(
   claim_t            claim;
   logic              release_valid;
   logic   [HazW-1:0] release_entry;
+  logic              freed;
+  logic   [HazW-1:0] freed_entry;
   logic              table_idle;
 
   cur_update_hazard #(
@@ -671,8 +673,20 @@ module cur_update #(
        (drain_clear_row || !wait_row_q[drain_entry]) &&
        (drain_clear_state || !wait_state_q[drain_entry]));
 
-  assign release_valid = resp_release || drain_release;
-  assign release_entry = resp_release ? resp_entry : drain_entry;
+  assign freed = resp_release || drain_release;
+  assign freed_entry = resp_release ? resp_entry : drain_entry;
+
+  // Register the release to keep the response lookup out of the table's own critical path. The
+  // entry stays busy for one more cycle, which only delays its next update.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid <= 1'b0;
+      release_entry <= '0;
+    end else begin
+      release_valid <= freed;
+      release_entry <= freed_entry;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -854,8 +868,8 @@ module cur_update #(
       owned_q <= '0;
       seen_q  <= '0;
     end else begin
-      if (release_valid) begin
-        owned_q[release_entry] <= 1'b0;
+      if (freed) begin
+        owned_q[freed_entry] <= 1'b0;
       end
       if (claim_take) begin
         owned_q[claim_entry]    <= 1'b1;
@@ -879,7 +893,7 @@ module cur_update #(
 
   a_release_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      release_valid && !claim_drop |-> owned_q[release_entry]);
+      freed && !claim_drop |-> owned_q[freed_entry]);
 
   a_release_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(resp_release && drain_release));

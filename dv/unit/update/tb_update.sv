@@ -356,6 +356,10 @@ module tb_update #(
     int stop_pos = 0;
     int applied = 0;
     bit expect_zeroed = 1'b0;
+    bit oob_placed = 1'b0;
+    bit err_placed = 1'b0;
+    int oob_index = -1;
+    int err_index = -1;
 
     // Build the batch
     for (int b = 0; b < bags; b++) begin
@@ -398,11 +402,15 @@ module tb_update #(
           position.entry.index = 5;
           position.update = 1'b1;
         end
-        if (oob_at >= 0 && positions.size() == oob_at) begin
+        if (oob_at >= 0 && positions.size() >= oob_at && !oob_placed) begin
+          oob_placed = 1'b1;
+          oob_index = positions.size();
           position.entry.index = Rows;
           position.update = 1'b0;
         end
-        if (err_at >= 0 && positions.size() == err_at) begin
+        if (err_at >= 0 && positions.size() >= err_at && !err_placed) begin
+          err_placed = 1'b1;
+          err_index = positions.size();
           position.entry.err = 1'b1;
           position.update = 1'b0;
         end
@@ -473,7 +481,7 @@ module tb_update #(
     end
     if (exact && (oob_at >= 0 || err_at >= 0)) begin
       int at;
-      at = (oob_at >= 0) ? oob_at : err_at;
+      at = (oob_at >= 0) ? oob_index : err_index;
       if (done.error_bag != positions[at].entry.bag || done.error_pos != positions[at].entry.pos) begin
         $error("%s: stop at bag %0d pos %0d, expected bag %0d pos %0d", name, done.error_bag,
                done.error_pos, positions[at].entry.bag, positions[at].entry.pos);
