@@ -145,7 +145,7 @@ module cur_update_ctl_adagrad #(
       .out_data_o (pend_head)
   );
 
-  cur_fifo #(
+  cur_update_queue #(
       .data_t(state_rd_t),
       .Depth (Depth)
   ) u_state_reads (
@@ -156,10 +156,7 @@ module cur_update_ctl_adagrad #(
       .in_data_i  (state_rd_in),
       .out_valid_o(state_rd_valid_o),
       .out_ready_i(state_rd_pop_i),
-      .out_data_o (state_rd_head),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .out_data_o (state_rd_head)
   );
 
   assign state_rd_entry_o = state_rd_head.entry;
