@@ -112,6 +112,7 @@ module cur_out_axi_write #(
   logic [PageLineW-1:0] c_second_last_q;
   logic [    ByteW-1:0] c_tail_q;
   logic                 c_second_q;
+  logic [   AddrW-13:0] next_page_q;
   logic [  IdSlotW-1:0] c_slot_q;
   logic                 c_done;
 
@@ -192,7 +193,7 @@ module cur_out_axi_write #(
     aw_in.cache = AxiCacheNormal;
     if (c_second_q) begin
       aw_in.id   = {c_slot_q, 1'b1};
-      aw_in.addr = {c_addr_q[AddrW-1:12] + 1'b1, 12'h000};
+      aw_in.addr = {next_page_q, 12'h000};
       aw_in.len  = 8'(c_second_last_q);
     end else begin
       aw_in.id   = {free_slot, 1'b0};
@@ -211,9 +212,11 @@ module cur_out_axi_write #(
     end
   end
 
+  // Step to the next page while the first burst issues, off the path of the second
   always_ff @(posedge clk_i) begin
     if (alloc) begin
-      c_slot_q <= free_slot;
+      c_slot_q    <= free_slot;
+      next_page_q <= c_addr_q[AddrW-1:12] + 1'b1;
     end
   end
 
@@ -405,12 +408,24 @@ module cur_out_axi_write #(
       .rdata_o     (payload_out)
   );
 
-  assign cpl_valid_o = cpl_valid_q;
-  assign cpl_upd_o   = payload_out.upd;
-  assign cpl_job_o   = payload_out.job;
-  assign cpl_bag_o   = payload_out.bag;
-  assign cpl_tag_o   = payload_out.tag;
-  assign cpl_err_o   = cpl_err_q;
+  // Register the completion, because the payload comes from a RAM macro late in the cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_valid_o <= 1'b0;
+    end else begin
+      cpl_valid_o <= cpl_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cpl_valid_q) begin
+      cpl_upd_o <= payload_out.upd;
+      cpl_job_o <= payload_out.job;
+      cpl_bag_o <= payload_out.bag;
+      cpl_tag_o <= payload_out.tag;
+      cpl_err_o <= cpl_err_q;
+    end
+  end
 
 `ifndef SYNTHESIS
   a_aw_stable :
