@@ -98,35 +98,49 @@ reducer holds.
        names a ready chunk that got no slot, once.
    * - ``a_slot_owner``, ``a_slot_place``
      - A granted slot group is free and aligned, lies inside the reducer, and
-       its port is the reducer's.
+       its port is the reducer's. A group is free again once the gather reports
+       that it has taken its chunk's last index, and its base slot holds at
+       most two chunks that the reducer has not drained.
 
 Proof sizes and assumptions
 ===========================
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 40 40
+   :widths: 16 28 28 28
 
    * - Item
      - Merge proof
+     - Deep merge proof
      - Split proof
    * - Build
      - 2 reducers, 8 lanes, 2 jobs, 8 merge blocks, window of 16
+     - as the merge proof, with a window of 4, 2-bit window indices and one
+       reducer that drains
      - 1 port, 2 reducers, 8 lanes, 2 jobs, 32 merge blocks, window of 4
    * - Rows and chunks
      - D from 1 to 40 (up to 5 lines, 2 blocks), C = 16, up to 4 chunks a bag
+     - D from 1 to 8 (one line), C = 16, bags of exactly 4 chunks, one job
+       slot
      - D from 1 to 1,024 (every slot group size), C of 16 or 32, bags of up
        to 40 indices
    * - Kind
      - bounded model check (abc ``bmc3``), depths below
+     - bounded model check (abc ``bmc3``), depth below
      - bounded model check (abc ``bmc3``), depths below
 
 The window is cut down. In the merge proof it has 16 entries and the
 admission count stays below 16, so the window never wraps and the unit sees
-exactly the traces of the full window. In the split proof it has 4 entries,
-and because the window credit alone bounds the live entries, a window of 4
-behaves as the 256 of the shipped builds at a smaller count, and the window
-fills within the proof depth. The floating-point lanes and the merge banks' read data are
+exactly the traces of the full window. The deep merge proof (``merge_deep``)
+checks the wrap. It sets the window index width to 2 bits with the define
+``CUR_FORMAL_WINW`` and the window to 4 entries, so window indices wrap after
+four admissions as they do after 256 in the shipped builds. To reach a
+combine of combines within its depth it also narrows the environment to one
+job slot, bags of four good chunks with data, one reducer that drains, no
+empty bags, no skips and an output that is always ready. In the split proof the window has 4 entries, and because the
+window credit alone bounds the live entries, a window of 4 behaves as the 256
+of the shipped builds at a smaller count, and the window fills within the
+proof depth. The floating-point lanes and the merge banks' read data are
 cut points, because the properties look at control only, so pooled data is
 not checked here (the merge unit test checks it).
 
@@ -143,16 +157,18 @@ The assumptions restate the unit contracts:
 * for the splitter, the bag stream follows the idx contract, ready chunks
   arrive in fetch order, merge frees window entries in order and a chunk's
   entry only after its grant or skip, merge returns no more blocks than it
-  holds, reducers return only the groups they were granted, and stops name an
-  open job.
+  holds, each gather reports a granted chunk once, reducers drain only chunks
+  that hold a group, and stops name an open job.
 
 Each ``.sby`` file splits its properties into groups, one bounded task each,
 because the solver reaches a greater depth on a few properties at a time. Each
 file also has a ``cover`` task that must reach every cover point (for merge a
-job's second bag, an error token, a two-line bag and eight live window
-entries; for split a full window, all blocks reserved, a stop END in mid-bag,
-a group of eight slots, a cancel and a second job), which shows that the
-assumptions leave those traces reachable.
+job's second bag, an error token, a two-line bag, eight live window entries
+and a combine; for the deep merge proof a combine, a window index used a
+second time, and a combine at stack level 2 after two earlier combines; for
+split a full window, all blocks reserved, a stop END in mid-bag, a group of
+eight slots, a cancel and a second job), which shows that the assumptions
+leave those traces reachable.
 
 Simulation
 ==========
@@ -207,33 +223,43 @@ counts clock cycles from the release of reset.
    * - ``split_credit credit``
      - ``a_window_cap``, ``a_blocks_cap``, ``a_win_index``
      - 9
-     - pass (36 s)
+     - pass (21 s)
    * - ``split_credit order``
      - ``a_end_owed``, ``a_entry_open``, ``a_adm_order``
      - 11
-     - pass (52 s)
+     - pass (32 s)
    * - ``split_credit grant``
      - ``a_grant_once``, ``a_skip_once``, ``a_slot_owner``, ``a_slot_place``
      - 13
-     - pass (45 s)
+     - pass (31 s)
+   * - ``merge_deep deep``
+     - ``a_out_job``, ``a_bag_order``, ``a_line_order``, ``a_line_last``,
+       ``a_bag_whole``, ``a_token_bags``
+     - 20
+     - pass (121 s)
    * - ``merge_order cover``
      - all merge covers
      - 18
      - all reached (185 s)
+   * - ``merge_deep cover``
+     - a combine, a window wrap, a combine of combines
+     - 20
+     - all reached (277 s)
    * - ``split_credit cover``
      - all split covers
      - 16
-     - all reached (38 s)
+     - all reached (37 s)
 
-The times are wall-clock seconds with four tasks at a time. Note that the bounds are short
-compared with the unit's latency: the first pooled line of a bag can leave
-about 9 cycles after reset, a job's second bag about 14 cycles after reset,
-and a combine takes n + 7 cycles. Within these depths the merge proofs
-therefore see the first one or two bags of a job, single-chunk and empty
-bags, errors, skips, out-of-order drains and output stalls, but no combine. Combines, deep stacks and window wrap are
-checked only by the same properties in simulation. In the split proof a full
-window is reached at cycle 8 and all merge blocks at cycle 5, so both caps
-are met at their limit within the depth.
+The times of the ``merge_order`` tasks are wall-clock seconds with four tasks
+at a time, and the others are processor seconds. The cover tasks
+show how far the bounds reach. The first combine of two chunks ends at cycle
+9, so every merge task checks traces through combines. In the deep proof a
+window index is used a second time at cycle 13, and a combine at stack level 2
+whose operands are both combines ends at cycle 19, so its depth of 20 covers
+a window wrap and combines at two stack levels. Deeper stacks are checked by
+the same properties in simulation (the merge unit test reaches 20 entries).
+In the split proof a full window is reached at cycle 8 and all merge blocks at
+cycle 5, so both caps are met at their limit within the depth.
 
 In simulation, with both checkers bound, no property failed in:
 

@@ -36,6 +36,7 @@ good: chformal -assert -remove t:$check c:u_props.a_bag_good %d
 token: chformal -assert -remove t:$check c:u_props.a_token_status %d c:u_props.a_token_error %d
 credit: chformal -assert -remove t:$check c:u_props.a_token_blocks %d c:u_props.a_token_window %d c:u_props.a_blocks_bound %d c:u_props.a_window_bound %d
 cover: chformal -assert -remove
+cover: chformal -cover -remove c:c_combine_two_levels c:c_window_wrap
 
 [files]
 ../rtl/cur_pkg.sv

@@ -11,7 +11,9 @@ module cur_merge_order_props #(
     parameter int unsigned MaxFormalDim = 40,
     parameter int unsigned MaxFormalChunks = 4,
     parameter int unsigned InstDepth = 64,
-    parameter int unsigned ActiveReducers = Cfg.reducers
+    parameter int unsigned ActiveReducers = Cfg.reducers,
+    parameter bit Wrap = 1'b0,
+    parameter bit Narrow = 1'b0
 ) (
     input logic                                                   clk_i,
     input logic                                                   rst_ni,
@@ -422,6 +424,15 @@ module cur_merge_order_props #(
     assume (rst_ni == reset_done);
   end
 
+  // A narrowed environment for the deep proofs: good chunks only, no skips, output always ready
+  always @(*) begin
+    if (Narrow) begin
+      assume (pooled_ready_i && !skip_valid_i);
+      assume (!adm_valid_i || (adm_i.job == '0 && adm_i.kind != AdmEmpty &&
+          (adm_i.kind != AdmChunk || adm_i.chunks == ChunkW'(MaxFormalChunks))));
+    end
+  end
+
   // Job table: fixed per slot, small rows; the choices start free and hold. C only enters the
   // error position here, so it is held at 16 to keep shifts out of the proof.
   logic [J*DimW-1:0] dim_choice;
@@ -501,7 +512,7 @@ module cur_merge_order_props #(
       // Window credit, block credit and window index
       assume (adm_i.win == adm_total_q[WinW-1:0]);
       assume (adm_total_q - win_freed_q < Window);
-      assume (adm_total_q < Window);
+      if (!Wrap) assume (adm_total_q < Window);
       assume (blocks_taken_q - blocks_returned_q + adm_blocks <= Blocks);
       assume (adm_i.kind != 2'd3);
 
@@ -568,6 +579,7 @@ module cur_merge_order_props #(
         end
         if (drain_valid_i[r]) begin
           assume (drain_i[r].status inside {StatusOk, StatusOutOfRange, StatusReadError});
+          if (Narrow) assume (drain_i[r].status == StatusOk && !drain_i[r].empty);
           if (drain_busy_q[r]) begin
             assume (drain_i[r].win == drain_win_q[r] && drain_i[r].line == drain_line_q[r] &&
                 !drain_i[r].empty);
@@ -674,7 +686,13 @@ endmodule
 
 `ifdef FORMAL
 // Merge under proof at small sizes
-module cur_merge_order_formal (
+module cur_merge_order_formal #(
+    parameter int unsigned FormalWindow = 16,
+    parameter int unsigned FormalDim    = 40,
+    parameter bit          Wrap         = 1'b0,
+    parameter bit          Narrow       = 1'b0,
+    parameter int unsigned Drainers     = 2
+) (
     input logic                                       clk_i,
     input logic                                       rst_ni,
     input cur_pkg::job_t   [              1:0]        job_table_i,
@@ -700,7 +718,7 @@ module cur_merge_order_formal (
       slots: 8,
       acc_words: 1024,
       merge_words: 256,
-      window: 16,
+      window: FormalWindow,
       jobs: 2,
       idx_blocks: 256,
       idx_unslotted: 32,
@@ -741,9 +759,13 @@ module cur_merge_order_formal (
   );
 
   cur_merge_order_props #(
-      .Cfg       (CfgFormal),
-      .DrainBound(24),
-      .InstDepth (2)
+      .Cfg           (CfgFormal),
+      .DrainBound    (24),
+      .MaxFormalDim  (FormalDim),
+      .ActiveReducers(Drainers),
+      .InstDepth     (2),
+      .Wrap          (Wrap),
+      .Narrow        (Narrow)
   ) u_props (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -765,6 +787,27 @@ module cur_merge_order_formal (
       .pooled_o      (pooled),
       .pooled_data_o (pooled_data)
   );
+
+  // Combines whose operands are combines, and a window index used a second time
+  logic [1:0] combines_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      combines_q <= '0;
+    end else if (u_merge.u_proc.state_q == 3'd4 && u_merge.u_proc.run_last && combines_q != '1) begin
+      combines_q <= combines_q + 1'b1;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      c_combine : cover (u_merge.u_proc.state_q == 3'd4 && u_merge.u_proc.run_last);
+      c_combine_two_levels :
+      cover (u_merge.u_proc.state_q == 3'd4 && u_merge.u_proc.run_last &&
+          u_merge.u_proc.result_level_q == 5'd2 && combines_q == 2'd2);
+      c_window_wrap : cover (u_merge.fetch_go && u_merge.fetch_count_q[cur_pkg::WinW]);
+    end
+  end
 
 endmodule
 `endif
