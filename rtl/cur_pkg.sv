@@ -292,7 +292,12 @@ package cur_pkg;
   localparam int unsigned PortW = 2;
   localparam int unsigned RedW = 4;
   localparam int unsigned SlotW = 3;
+  // The deep merge proof narrows window indices so that they wrap within its depth
+`ifdef CUR_FORMAL_WINW
+  localparam int unsigned WinW = `CUR_FORMAL_WINW;
+`else
   localparam int unsigned WinW = 8;
+`endif
   localparam int unsigned BagW = 32;
   localparam int unsigned PosW = 48;
   localparam int unsigned LenW = 25;
