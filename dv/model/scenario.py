@@ -62,6 +62,7 @@ class Ring:
         self.cpl_head = 0
         self.pending = []   # (job, result, desc_index) in completion order
         self.done = 0
+        self.filled = set()   # slots whose descriptor the loaded image holds
 
 
 class Scenario:
@@ -203,6 +204,10 @@ class Scenario:
         out = []
         for job in jobs:
             slot = r.tail
+            # The image holds one descriptor per slot, so a ring must be large enough for its jobs
+            if slot in r.filled:
+                raise ValueError(f"ring {ring}: descriptor slot {slot} used twice in one image")
+            r.filled.add(slot)
             self.mem.write(r.desc_base + m.DESC_BYTES * slot, job.descriptor())
             job.place(self.mem)
             if hasattr(job, "expect"):

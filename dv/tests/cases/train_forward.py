@@ -156,6 +156,26 @@ def reset_mid_write(s):
     s.check_stream_done()
 
 
+def abort_points(s):
+    """Aborts at a dozen points of a long job, each record checked against the bags delivered."""
+    busy_memory(s)
+    rows = 1000
+    s.setup_ring(0, desc_size=16, cpl_size=4)
+    for k in range(12):
+        job = s.job(bags=random_bags(s.rng, 400, 1, 30, rows), dim=16, rows=rows, log2_chunk=4)
+        s.submit_abortable(0, [job])
+        s.delay(300 + 370 * k)
+        s.write(ring_reg(0, CTRL), 0x2)
+        s.expect_aborted(0, 1, require=False)
+        s.free_records(0)
+        s.write(ring_reg(0, IRQ_STATUS), 0x7)
+        s.write(ring_reg(0, CTRL), 0x1)
+    if s.training:
+        s.check_image()
+    s.check_stream_done()
+    s.max_cycles = 600000
+
+
 def compare_builds(s):
     """One job set whose written image must be identical on every build."""
     busy_memory(s)
@@ -203,6 +223,10 @@ TESTS = [
          doc="pooled rows at 64-bit addresses near the top, odd base and stride"),
     dict(name="train_reset_mid_write", builds=TRAIN, seed=104, build=reset_mid_write,
          doc="reset between AW and the last W beat, APB read in the first cycle after"),
+    dict(name="train_abort_points", builds=TRAIN, seed=108, build=abort_points,
+         doc="aborts at a dozen points of a long job: record fields agree and rows match the bag count"),
+    dict(name="abort_points", builds=["default", "reduced"], seed=108, build=abort_points,
+         doc="aborts at a dozen points of a long job: record fields agree and the stream matches"),
     dict(name="train_compare_builds", builds=["train_smallest", "train_largest"], seed=105,
          build=compare_builds, compare_builds=True,
          doc="the same jobs write identical images on the smallest and largest builds"),
