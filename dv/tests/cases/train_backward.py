@@ -244,6 +244,17 @@ def bwd_read_error(s):
     index = job.indices_addr + 4 * (job.offsets[5] + len(job.bags[5]) // 2)
     run(job, index, index)
 
+    # A bag of padding and out-of-range indices reads no gradient, so its failing row is harmless
+    table = bs.Table(s, rows=rows, dim=16)
+    bags = random_bags(s.rng, 6, 1, 12, rows)
+    bags[2] = [0, rows + 1, 0]
+    job = bs.Job(s, bags, 0, table=table, pad_index=0, grad_stride=128, grad_skew=0)
+    grad = job.grad_addr(2)
+    s.slverr(grad, grad + 4 * job.dim - 1)
+    assert s.submit(0, [job])[0].status == m.ST_OK
+    s.expect_records(0, 1)
+    s.slverr_clear()
+
     # The ring goes on with an exact job
     s.submit(0, [_error_job(s, rows, bs.Table(s, rows=rows, dim=16), optimizer=bm.OPT_ADAGRAD)])
     s.expect_records(0, 1)
