@@ -188,6 +188,8 @@ def test_square_sum(rng):
         got = bm.square_sum(type("J", (), {"log2_chunk": log2c})(), g)
         want = s_square_sum([int(x) for x in g.view(np.uint32)], 1 << log2c)
         check(got == want, f"square sum D {dim} C {1 << log2c}: {got:08x} != {want:08x}")
+        squares = [m.f32_mul(g[j:j + 1], g[j:j + 1]) for j in range(dim)]
+        check(m.sum_error_ok(squares, m.as_f32(np.uint32([got]))), f"square sum D {dim}: error bound")
 
 
 def random_job(rng, alloc, trial):
