@@ -244,7 +244,7 @@ counts clock cycles from the release of reset.
    * - ``merge_deep cover``
      - a combine, a window wrap, a combine of combines
      - 20
-     - all reached (277 s)
+     - all reached (274 s)
    * - ``split_credit cover``
      - all split covers
      - 16
