@@ -353,15 +353,40 @@ def same_row_release(s):
     s.memory_timing(20, 20, 0, 0, 0)
     s.check_ids()
     latencies = list(range(1, 9)) + [40, 300]
-    s.setup_ring(0, desc_size=2 * len(latencies) + 1, cpl_size=4)
+    delays = list(range(0, 210, 7))
+    s.setup_ring(0, desc_size=2 * len(latencies) + len(delays) + 3, cpl_size=4)
+
+    def one_row_job(bags, opt):
+        table = bs.Table(s, rows=16, dim=16, stride=64)
+        table.watch(s, states=[5])
+        s.submit(0, [bs.Job(s, bags, 0, table=table, optimizer=opt)])
+        s.expect_records(0, 1)
+
+    # Fixed write response latencies
     for latency in latencies:
         s.write_timing(aw_gap=0, w_gap=0, b_min=latency, b_max=latency + (latency > 8) * 100)
         for opt in (bm.OPT_SGD, bm.OPT_ADAGRAD):
-            table = bs.Table(s, rows=16, dim=16, stride=64)
-            table.watch(s, states=[5])
-            s.submit(0, [bs.Job(s, [[5] * 24, [5] * 8], 0, table=table, optimizer=opt)])
-            s.expect_records(0, 1)
-    s.max_cycles = 3000000
+            one_row_job([[5] * 24, [5] * 8], opt)
+
+    # Bag 1's gradient row arrives a chosen time after bag 0's, so its index meets the release
+    # of bag 0's update at one of the delays
+    s.write_timing(aw_gap=0, w_gap=0, b_min=4, b_max=4)
+    for delay in delays:
+        table = bs.Table(s, rows=16, dim=16, stride=64)
+        table.watch(s, states=[5])
+        job = bs.Job(s, [[5], [5]], 0, table=table, grad_stride=128, grad_skew=0)
+        second = job.grad_addr(1)
+        s.slow(second, second + 63, delay)
+        s.submit(0, [job])
+        s.expect_records(0, 1)
+
+    # Single-index bags at random read and response latencies
+    s.slow(1, 0, 0)
+    s.memory_timing(20, 200, 0, 0, 0)
+    s.write_timing(aw_gap=0, w_gap=0, b_min=1, b_max=40)
+    for opt in (bm.OPT_SGD, bm.OPT_ADAGRAD):
+        one_row_job([[5]] * 120, opt)
+    s.max_cycles = 4000000
 
 
 def bwd_inflight(s):
@@ -409,7 +434,7 @@ TESTS = [
          build=bwd_compare_builds, compare_builds=True,
          doc="the same backward jobs give the model's images on the smallest and largest builds"),
     dict(name="same_row_release", builds=TRAIN, seed=314, build=same_row_release,
-         doc="one row under write responses of 1 to 300 cycles (ordering model case)"),
+         doc="one row, write responses of 1 to 300 cycles, staggered bags (ordering model case)"),
     dict(name="bwd_inflight", builds=["train"], seed=315, build=bwd_inflight,
          doc="read-modify-writes in flight with a 400-cycle memory"),
 ]
