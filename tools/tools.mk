@@ -4,7 +4,7 @@
 SIM_CMD  ?= poppy sim -f {files} --top {top} {defines} {plusargs} --seed {seed}
 
 # Extra simulator options for a run from a random two-state initial state of the design
-SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module cur_sls_infer
+SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module {dut}
 
 # Elaboration check on the RTL
 ELAB_CMD ?= gatesyn lint --rules chip --no-latches
