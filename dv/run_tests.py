@@ -85,14 +85,15 @@ def run_sim(test, build, seed, log):
     rel = os.path.relpath(workdir, ROOT)
     plusargs = [f"+mem={rel}/mem.hex", f"+prog={rel}/program.txt", f"+expect={rel}/expect.txt",
                 f"+out={rel}/out.txt", f"+max_cycles={scn.max_cycles}", f"+imgdir={rel}"]
+    training = scenario.BUILDS[build].get("training", False)
     extra = ""
     if test.get("random_init"):
-        extra = os.environ.get("CUR_SIM_RANDOM_INIT", "").format(seed=seed)
+        dut = "cur_sls_train" if training else "cur_sls_infer"
+        extra = os.environ.get("CUR_SIM_RANDOM_INIT", "").format(seed=seed, dut=dut)
         if not extra:
             return False, "CUR_SIM_RANDOM_INIT is not set", {}, workdir
     # One file list for the design and the testbench
     files = f"{rel}/files.f"
-    training = scenario.BUILDS[build].get("training", False)
     with open(os.path.join(workdir, "files.f"), "w") as f:
         f.write(f"-f {TRAIN_RTL_LIST if training else RTL_LIST}\n-f {TB_LIST}\n")
     defines = f"+define+CUR_CFG={scenario.BUILDS[build]['define']}"

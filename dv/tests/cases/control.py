@@ -245,7 +245,7 @@ TESTS = [
          doc="identification, unmapped and read-only registers, a job on ring 3"),
     dict(name="reset_mid_traffic", builds=BOTH, seed=2, build=reset_mid_traffic,
          doc="reset under traffic, APB access in the first cycle after, new jobs"),
-    dict(name="random_init", builds=["default"], seed=3, build=random_init, random_init=True,
+    dict(name="random_init", builds=["default", "train"], seed=3, build=random_init, random_init=True,
          doc="random initial state of every flop before reset"),
     dict(name="build_compare", builds=["smallest", "largest"], seed=4, build=build_compare,
          compare_builds=True, doc="one job compared bit for bit between the smallest and largest builds"),
