@@ -3,7 +3,7 @@
 import bwd_model as bm
 import bwd_scenario as bs
 import sls_model as m
-from scenario import CTRL, ERR_STATUS, REG_ID, STATUS, busy_memory, random_bags, ring_reg
+from scenario import CTRL, ERR_STATUS, IRQ_STATUS, REG_ID, STATUS, busy_memory, random_bags, ring_reg
 
 TRAIN = ["train", "train_reduced"]
 COMBOS = [(opt, fmt) for opt in (bm.OPT_SGD, bm.OPT_ADAGRAD) for fmt in (bm.TABLE_FP32, bm.TABLE_BF16)]
@@ -287,25 +287,30 @@ def bwd_write_error(s):
 def bwd_sw_abort(s):
     busy_memory(s)
     rows = 3000
+    delays = [200, 3000, 12000]
     s.check_ids()
-    s.setup_ring(0, desc_size=4, cpl_size=4)
+    s.setup_ring(0, desc_size=2 * len(delays) + 1, cpl_size=2 * len(delays) + 1)
 
-    # A long job, aborted while its indices are still being issued
-    table = bs.Table(s, rows=rows, dim=16, stride=64)
-    job = bs.Job(s, random_bags(s.rng, 400, 5, 30, rows), 0, table=table, optimizer=bm.OPT_ADAGRAD,
-                 mode=bs.MODE_CUT)
-    s.submit(0, [job])
-    s.delay(3000)
-    s.write(ring_reg(0, CTRL), 0x2)
-    bs.expect_backward_aborted(s, 0)
-    s.poll(ring_reg(0, STATUS), 0x1)
-    s.read(ring_reg(0, ERR_STATUS), m.ST_ABORTED)
+    # Long jobs, aborted at several points while their indices are still being issued
+    for k, delay in enumerate(delays):
+        table = bs.Table(s, rows=rows, dim=16, stride=64)
+        opt = bm.OPT_ADAGRAD if k % 2 == 0 else bm.OPT_SGD
+        job = bs.Job(s, random_bags(s.rng, 400, 5, 30, rows), 0, table=table, optimizer=opt,
+                     mode=bs.MODE_CUT)
+        slot = s.rings[0].tail
+        s.submit(0, [job])
+        s.delay(delay)
+        s.write(ring_reg(0, CTRL), 0x2)
+        bs.expect_backward_aborted(s, 0)
+        s.poll(ring_reg(0, STATUS), 0x1)
+        s.read(ring_reg(0, ERR_STATUS), (slot << 16) | m.ST_ABORTED)
 
-    # Re-enable, and the next job on the ring is exact
-    s.write(ring_reg(0, CTRL), 0x1)
-    s.submit(0, [bs.Job(s, random_bags(s.rng, 20, 1, 20, rows), 0, table=bs.Table(s, rows=rows, dim=16),
-                        optimizer=bm.OPT_SGD)])
-    s.expect_records(0, 1)
+        # Re-enable, and the next job on the ring is exact
+        s.write(ring_reg(0, IRQ_STATUS), 0x6)
+        s.write(ring_reg(0, CTRL), 0x1)
+        s.submit(0, [bs.Job(s, random_bags(s.rng, 20, 1, 20, rows), 0, table=bs.Table(s, rows=rows, dim=16),
+                            optimizer=bm.OPT_SGD)])
+        s.expect_records(0, 1)
     s.max_cycles = 3000000
 
 
