@@ -423,6 +423,23 @@ module cur_reduce #(
 
   a_no_read_of_pending_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fire && issue_use_acc |-> !hazard);
+
+  // Window index of the chunk loaded in each slot
+  logic [Slots-1:0][WinW-1:0] loaded_win_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loaded_win_q <= '0;
+    end else if (accept && is_row && line_i.row_last && !slot_loaded) begin
+      loaded_win_q[slot] <= line_i.win;
+    end
+  end
+
+  // Two chunks can share a slot group, so a line of the later chunk must not reach a slot that
+  // still accumulates the earlier one.
+  a_slot_one_chunk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      line_valid_i && slot_loaded |-> line_i.win == loaded_win_q[slot]);
 `endif
 
 endmodule
