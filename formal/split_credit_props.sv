@@ -54,6 +54,10 @@ module cur_split_credit_props #(
   localparam int unsigned Blocks = merge_blocks(Cfg);
   localparam int unsigned BlockLog2 = $clog2(MergeBlockLines * Cfg.lanes);
   localparam int unsigned RedIdxW = $clog2(R);
+  localparam int unsigned Feeds = (R >= P) ? 1 : P / R;
+  // Match the grant unit, which frees a group at the gather's report only where one port feeds
+  // each reducer and otherwise holds it until the reducer drains the chunk.
+  localparam bit EarlyFree = (Feeds == 1);
 
   // Merge blocks of one chunk, and log2 of its slot group
   function automatic logic [31:0] blocks_of(logic [JobW-1:0] job);
@@ -216,7 +220,7 @@ module cur_split_credit_props #(
     end
   end
 
-  // Slot groups held per reducer until their chunk has issued, and chunks not yet drained
+  // Slot groups held per reducer until their chunk has issued or drained, and chunks not drained
   logic [      S-1:0] held_q        [R];
   logic [      S-1:0] group_base_q  [R];
   logic [        1:0] group_log2_q  [R] [S];
@@ -246,11 +250,16 @@ module cur_split_credit_props #(
         held  = held_q[r];
         based = group_base_q[r];
         for (int unsigned p = 0; p < P; p++) begin
-          if (issued_valid_i[p] && 32'(issued_reducer_i[p]) == r) begin
+          if (EarlyFree && issued_valid_i[p] && 32'(issued_reducer_i[p]) == r) begin
             held = held & ~S'(((1 << (1 << group_log2_q[r][issued_slot_i[p]])) - 1)
                 << issued_slot_i[p]);
             based[issued_slot_i[p]] = 1'b0;
           end
+        end
+        if (!EarlyFree && slot_free_valid_i[r]) begin
+          held = held & ~S'(((1 << (1 << group_log2_q[r][slot_free_i[r].slot])) - 1)
+              << slot_free_i[r].slot);
+          based[slot_free_i[r].slot] = 1'b0;
         end
         if (take && 32'(grant_o.reducer) == r) begin
           held = held | take_mask;
@@ -451,6 +460,12 @@ module cur_split_credit_props #(
     end
   end
 
+  // Take every grant at once, as idx does. A cancel that waited here could reach idx after merge
+  // had freed its skipped entry and split had fetched a new chunk into it.
+  always @(*) begin
+    assume (grant_ready_i);
+  end
+
   always @(posedge clk_i) begin
     if (rst_ni) begin
       if (ready_stall_q) begin
@@ -516,6 +531,8 @@ module cur_split_credit_props #(
       c_group_eight : cover (take && take_log2 == 2'd3);
       c_cancel : cover (skip_fire);
       c_two_jobs : cover (adm_fire && adm_o.kind == AdmEnd && adm_total_q > 4 && adm_job != 0);
+      c_second_tenant : cover (take && tenants_q[grant_reducer][grant_o.slot] != '0);
+      c_drain_shared : cover (slot_free_valid_i[0] && tenants_q[0][slot_free_i[0].slot] == 2'd2);
     end
   end
 `else
