@@ -138,10 +138,6 @@ module cur_update_sum
   assign chunk_lines = LinesW'((chunk_elems + DimW'(LineElems - 1)) >> ElemW);
   assign window_open = (dispatch_seq_q - merge_seq_q) < (PartialW + 1)'(Partials);
 
-  // Prefer a context with empty buffers. This spreads chunks over the lanes, because
-  // neighbouring contexts sit on different lanes.
-  logic [Contexts-1:0] context_idle;
-
   always_comb begin
     free_found   = 1'b0;
     free_context = '0;
@@ -150,9 +146,6 @@ module cur_update_sum
         free_found   = 1'b1;
         free_context = ContextW'(c);
       end
-    end
-    for (int c = Contexts - 1; c >= 0; c--) begin
-      if (context_idle[c]) free_context = ContextW'(c);
     end
   end
 
@@ -203,9 +196,6 @@ module cur_update_sum
 
   assign context_free = ~fetch_busy_q;
 
-  for (genvar c = 0; c < Contexts; c++) begin : g_idle
-    assign context_idle[c] = !fetch_busy_q[c] && (requested_q[c] == '0) && (ready_q[c] == '0);
-  end
 
   // Request lines round robin, keeping at most eight outstanding
   logic   [Contexts-1:0] wants_line;
