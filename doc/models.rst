@@ -35,9 +35,9 @@ deadlock check is a liveness property instead.
      - Time
      - Result
    * - ``split_merge.m``
-     - 819,990
-     - 2,258,752
-     - 26 to 38 s
+     - 1,159,794
+     - 3,407,672
+     - 49 to 61 s
      - pass
    * - ``hazard.m``
      - 257,256
@@ -72,14 +72,15 @@ state, so a message that the receiver does not expect is an error.
      - 4 entries
      - 256
    * - reducers
-     - 2 with 2 slots each, a chunk takes a group of 2 slots
-     - 8 with 8 slots each
+     - 2 with 2 slots each, a chunk takes a group of 2 slots, up to 2 chunks
+       hold one group
+     - 8 with 8 slots each, up to 2 chunks hold one group
    * - merge buffer
      - 3 blocks, one block per partial
      - 32,768 values
    * - index pool
      - 3 blocks, cap of 2 chunks without a slot, 2 blocks per chunk, a granted chunk holds up to 2
-     - 256 blocks, cap of 32, a granted chunk holds up to 4
+     - 256 blocks, cap of 128, a granted chunk holds up to 4
    * - first job
      - up to 2 bags of 0, 1, 2 or 5 chunks
      -
@@ -98,8 +99,15 @@ state, so a message that the receiver does not expect is an error.
 
 A merge buffer of 3 blocks is the floor for bags of 5 chunks (the stack holds
 at most 2 partials between chunks, plus one for the next chunk). Because a slot
-group fills a reducer, at most 2 chunks run at once while up to 3 are admitted,
-so chunks wait for slots, and the pool and cap limit chunks that wait.
+group fills a reducer, at most 2 chunks take indices at once while up to 3 are
+admitted, so chunks wait for slots, and the pool and cap limit chunks that
+wait.
+
+A slot group is returned to split as soon as the gather has consumed the last
+index block of the only chunk that holds it. A second chunk can then be granted
+the same group while the first has not drained, and the reducer drains the two
+in grant order. No third chunk joins a group before its first chunk has
+drained.
 
 The model checks the following:
 
@@ -111,6 +119,8 @@ The model checks the following:
   job's first entry.
 * Window credits, merge block credits, written merge blocks, index pool blocks
   and slot groups are conserved and never exceed their capacity.
+* A slot group holds at most 2 chunks, and the second joins only after the
+  gather has consumed every index block of the first.
 * A chunk without a slot holds only its first index block, and at most 2 such
   chunks hold one.
 * Merge frees a chunk's credit only once the chunk is done and no reducer holds
@@ -120,8 +130,14 @@ The model checks the following:
 The model leaves out the following. Rows, values and the arithmetic are not
 modeled, and a partial is counted in blocks, so which operand's blocks a
 combine frees, empty partials and partials of several blocks are left to the
-merge unit's tests and proofs. Reducers are interchangeable in the model,
-because the port and the load-based choice affect performance only. Bags of 3
+merge unit's tests and proofs. Reducers are interchangeable in the model and
+the ports are left out, because the load-based choice of reducer and port
+affects performance only. The exception is early release. The model releases
+slot groups early in every case, as the builds in which one port feeds each
+reducer do. Where several ports feed one reducer, the RTL holds a group until
+its chunk drains, because rows of two chunks of one group could arrive from two
+ports in either order. That case is checked in simulation by the reducer
+assertion ``a_slot_one_chunk`` instead. Bags of 3
 and 4 chunks, more than 2 bags in the second job, software abort, descriptor
 errors, ring errors and job slot reuse are not modeled. The offset stream is
 always ahead of split, which loses nothing because split's own admission may be

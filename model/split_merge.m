@@ -59,6 +59,9 @@ type
     state: SplitState;
     job: Job;
     bag: BagIndex;
+    behind: boolean;
+    older: Win;
+    shared: boolean;
   end;
 
   -- index buffer state of one chunk, shared by idx and the gather
@@ -509,19 +512,47 @@ begin
 end;
 
 -- Grant a slot group, which fills one reducer
+procedure grant(w: Win);
+begin
+  split_entry[w].state := S_GRANTED;
+  undefine split_entry[w].job;
+  undefine split_entry[w].bag;
+  split_entry[w].shared := false;
+
+  assert idx_entry[w].busy & idx_entry[w].reported & !idx_entry[w].granted
+    "grant for a chunk whose first index block is not present";
+  idx_entry[w].granted := true;
+end;
+
+-- A group is released once the gather has taken its only chunk's last index block
+function released(w: Win): boolean;
+begin
+  return split_entry[w].state = S_GRANTED & idx_entry[w].busy &
+    idx_entry[w].consumed = CHUNK_BLOCKS & !split_entry[w].shared &
+    !split_entry[w].behind;
+end;
+
 ruleset w: Win do
-  rule "split grants slot group"
+  rule "split grants free slot group"
     split_entry[w].state = S_READY & free_groups > 0
   ==>
   begin
     free_groups := free_groups - 1;
-    split_entry[w].state := S_GRANTED;
-    undefine split_entry[w].job;
-    undefine split_entry[w].bag;
+    grant(w);
+    split_entry[w].behind := false;
+  end;
+endruleset;
 
-    assert idx_entry[w].busy & idx_entry[w].reported & !idx_entry[w].granted
-      "grant for a chunk whose first index block is not present";
-    idx_entry[w].granted := true;
+-- Grant a released group, whose older chunk has not drained yet
+ruleset w: Win; o: Win do
+  rule "split grants released slot group"
+    split_entry[w].state = S_READY & released(o)
+  ==>
+  begin
+    grant(w);
+    split_entry[w].behind := true;
+    split_entry[w].older := o;
+    split_entry[o].shared := true;
   end;
 endruleset;
 
@@ -604,9 +635,10 @@ ruleset w: Win do
     end;
   end;
 
+  -- The reducer drains the chunks of one group in grant order
   rule "reducer drains chunk"
     idx_entry[w].busy & idx_entry[w].granted &
-    idx_entry[w].consumed = CHUNK_BLOCKS
+    idx_entry[w].consumed = CHUNK_BLOCKS & !split_entry[w].behind
   ==>
   begin
     alias m: merge_entry[w] do
@@ -621,9 +653,20 @@ ruleset w: Win do
     undefine idx_entry[w];
     idx_entry[w].busy := false;
 
-    -- return the slot group to split
+    -- hand the group to the chunk behind, or return it to split
     assert split_entry[w].state = S_GRANTED "slot return for a chunk without a slot";
-    free_groups := free_groups + 1;
+    if split_entry[w].shared then
+      for f: Win do
+        if split_entry[f].state = S_GRANTED then
+          if split_entry[f].behind & split_entry[f].older = w then
+            split_entry[f].behind := false;
+            undefine split_entry[f].older;
+          end;
+        end;
+      end;
+    else
+      free_groups := free_groups + 1;
+    end;
     undefine split_entry[w];
     split_entry[w].state := S_FREE;
   end;
@@ -774,13 +817,30 @@ begin
   return count;
 end;
 
+-- groups held, each counted at its oldest chunk
 function slots_in_use(): WinCount;
 var count: WinCount;
 begin
   count := 0;
   for w: Win do
     if split_entry[w].state = S_GRANTED then
-      count := count + 1;
+      if !split_entry[w].behind then
+        count := count + 1;
+      end;
+    end;
+  end;
+  return count;
+end;
+
+function followers(o: Win): WinCount;
+var count: WinCount;
+begin
+  count := 0;
+  for w: Win do
+    if split_entry[w].state = S_GRANTED then
+      if split_entry[w].behind & split_entry[w].older = o then
+        count := count + 1;
+      end;
     end;
   end;
   return count;
@@ -808,3 +868,15 @@ invariant "ungranted holders within the cap"
 
 invariant "slot groups within the reducers"
   slots_in_use() + free_groups = REDUCERS * SLOTS / GROUP;
+
+invariant "at most two chunks in a group, the later one behind a fully issued chunk"
+  forall w: Win do
+    split_entry[w].state = S_GRANTED ->
+      ((split_entry[w].behind ->
+        (split_entry[split_entry[w].older].state = S_GRANTED &
+         !split_entry[split_entry[w].older].behind &
+         split_entry[split_entry[w].older].shared &
+         idx_entry[split_entry[w].older].consumed = CHUNK_BLOCKS)) &
+       (split_entry[w].shared -> followers(w) = 1) &
+       (!split_entry[w].shared -> followers(w) = 0))
+  end;
