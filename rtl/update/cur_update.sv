@@ -738,48 +738,88 @@ module cur_update #(
     end
   end
 
-  // Keep the earliest failing position in batch order
+  // Keep the earliest failing position in batch order. The owner lookup, the choice among errors
+  // and the merge with the kept stop take a cycle each to meet the clock. The halt still follows
+  // an error at once, and the job completes only after these stages have emptied.
   localparam int unsigned Events = 4;
 
-  logic    [Events-1:0]           event_valid;
-  status_e [Events-1:0]           event_status;
-  logic    [Events-1:0][BagW-1:0] event_bag;
-  logic    [Events-1:0][    31:0] event_pos;
-  logic    [Events-1:0]           event_halt;
-  logic                           best_valid;
-  status_e                        best_status;
-  logic    [  BagW-1:0]           best_bag;
-  logic    [      31:0]           best_pos;
+  typedef struct packed {
+    logic            valid;
+    status_e         status;
+    logic [BagW-1:0] bag;
+    logic [31:0]     pos;
+  } failure_t;
 
+  failure_t [Events-1:0] event_failure;
+  logic     [Events-1:0] event_valid;
+  logic     [Events-1:0] event_halt;
+  failure_t [Events-1:0] found_q;
+  failure_t [       1:0] pair;
+  failure_t              earliest;
+  failure_t              earliest_q;
+  logic                  stop_take;
+
+  assign event_valid = {event_write_q, event_row_q, event_state_q, front_stop_valid};
+  assign event_halt  = {3'b111, front_stop_halt};
+
+  // Look up the owners of the failing entries
   always_comb begin
-    event_valid = {event_write_q, event_row_q, event_state_q, front_stop_valid};
-    event_status = {StatusWriteError, StatusReadError, StatusReadError, front_stop_status};
-    event_bag = {
-      owner_bag_q[event_write_entry_q],
-      owner_bag_q[event_row_entry_q],
-      owner_bag_q[event_state_entry_q],
-      front_stop_bag
+    event_failure[0] = '{front_stop_valid, front_stop_status, front_stop_bag, front_stop_pos};
+    event_failure[1] = '{
+        event_state_q,
+        StatusReadError,
+        owner_bag_q[event_state_entry_q],
+        owner_pos_q[event_state_entry_q]
     };
-    event_pos = {
-      owner_pos_q[event_write_entry_q],
-      owner_pos_q[event_row_entry_q],
-      owner_pos_q[event_state_entry_q],
-      front_stop_pos
+    event_failure[2] = '{
+        event_row_q,
+        StatusReadError,
+        owner_bag_q[event_row_entry_q],
+        owner_pos_q[event_row_entry_q]
     };
-    event_halt = {3'b111, front_stop_halt};
-    best_valid = stop_q;
-    best_status = stop_status_q;
-    best_bag = stop_bag_q;
-    best_pos = stop_pos_q;
-    for (int k = 0; k < Events; k++) begin
-      if (event_valid[k] && (!best_valid || ({event_bag[k], event_pos[k]} < {best_bag, best_pos}))) begin
-        best_valid  = 1'b1;
-        best_status = event_status[k];
-        best_bag    = event_bag[k];
-        best_pos    = event_pos[k];
-      end
+    event_failure[3] = '{
+        event_write_q,
+        StatusWriteError,
+        owner_bag_q[event_write_entry_q],
+        owner_pos_q[event_write_entry_q]
+    };
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      found_q <= '0;
+    end else begin
+      found_q <= event_failure;
     end
   end
+
+  // Pick the earliest of each pair, then of both pairs, with the lower event winning a tie
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      pair[p] = found_q[2*p];
+      if (found_q[2*p+1].valid && (!found_q[2*p].valid ||
+          ({found_q[2*p+1].bag, found_q[2*p+1].pos} < {found_q[2*p].bag, found_q[2*p].pos}))) begin
+        pair[p] = found_q[2*p+1];
+      end
+    end
+    earliest = pair[0];
+    if (pair[1].valid && (!pair[0].valid ||
+        ({pair[1].bag, pair[1].pos} < {pair[0].bag, pair[0].pos}))) begin
+      earliest = pair[1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      earliest_q <= '0;
+    end else begin
+      earliest_q <= earliest;
+    end
+  end
+
+  // Merge with the kept stop, which wins a tie
+  assign stop_take = earliest_q.valid &&
+      (!stop_q || ({earliest_q.bag, earliest_q.pos} < {stop_bag_q, stop_pos_q}));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -792,11 +832,13 @@ module cur_update #(
       stop_q <= 1'b0;
       halt_q <= 1'b0;
     end else begin
-      stop_q        <= best_valid;
-      stop_status_q <= best_status;
-      stop_bag_q    <= best_bag;
-      stop_pos_q    <= best_pos;
-      halt_q        <= halt_q || ((event_valid & event_halt) != '0);
+      if (stop_take) begin
+        stop_q        <= 1'b1;
+        stop_status_q <= earliest_q.status;
+        stop_bag_q    <= earliest_q.bag;
+        stop_pos_q    <= earliest_q.pos;
+      end
+      halt_q <= halt_q || ((event_valid & event_halt) != '0);
     end
   end
 
@@ -808,7 +850,8 @@ module cur_update #(
   assign drained = end_seen && table_idle && !claim_valid && (pipe_valid_q == '0) && !row_valid &&
       !adagrad_busy && !writes_busy && (rows_q == '0) && !rd_valid_o &&
       (wait_row_q == '0) && (wait_state_q == '0) && !event_state_q && !event_row_q &&
-      !event_write_q && !front_stop_valid;
+      !event_write_q && !front_stop_valid && !found_q[0].valid && !found_q[1].valid &&
+      !found_q[2].valid && !found_q[3].valid && !earliest_q.valid;
   assign finish = drained && !done_valid_q;
   assign complete = finish && quiet;
   assign use_end  = !stop_q || ((end_status != StatusOk) && ({end_bag, 32'd0} < {stop_bag_q, stop_pos_q}));
