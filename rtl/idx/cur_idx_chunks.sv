@@ -77,7 +77,6 @@ module cur_idx_chunks #(
   logic [  WinW-1:0] wait_win_q         [      U];
   logic [  JobW-1:0] wait_job_q         [      U];
   logic [  BagW-1:0] wait_bag_q         [      U];
-  logic [  PosW-1:0] wait_start_q       [      U];
   logic [CountW-1:0] wait_count_q       [      U];
   logic [    BW-1:0] wait_block_q       [      U];
   logic [     U-1:0] wait_index_done_q;
@@ -167,19 +166,46 @@ module cur_idx_chunks #(
   assign fetch_accept  = fetch_valid_i && fetch_ready_o;
   assign free_pop      = refill || fetch_accept;
 
-  // Keep chunk start positions for refills
-  logic grant_take;
-  logic [GW-1:0] grant_group;
-  logic [UW-1:0] grant_wait;
+  // Keep chunk start positions for refills. The start of a waiting chunk is read at the grant and
+  // written for its group a cycle later, which is still ahead of the first refill of the group.
+  logic            grant_take;
+  logic [  GW-1:0] grant_group;
+  logic [  UW-1:0] grant_wait;
+  logic            start_write_q;
+  logic [  GW-1:0] start_group_q;
+  logic [PosW-1:0] wait_start;
+
+  cur_ram_1r1w #(
+      .Words(U),
+      .Width(PosW)
+  ) u_wait_start_ram (
+      .clk_i       (clk_i),
+      .write_i     (fetch_accept),
+      .write_addr_i(wait_free),
+      .wdata_i     (fetch_i.start),
+      .read_i      (grant_take),
+      .read_addr_i (grant_wait),
+      .rdata_o     (wait_start)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_write_q <= 1'b0;
+      start_group_q <= '0;
+    end else begin
+      start_write_q <= grant_take;
+      start_group_q <= grant_group;
+    end
+  end
 
   cur_ram_1r1w #(
       .Words(G),
       .Width(PosW)
   ) u_start_ram (
       .clk_i       (clk_i),
-      .write_i     (grant_take),
-      .write_addr_i(grant_group),
-      .wdata_i     (wait_start_q[grant_wait]),
+      .write_i     (start_write_q),
+      .write_addr_i(start_group_q),
+      .wdata_i     (wait_start),
       .read_i      (refill),
       .read_addr_i (refill_group),
       .rdata_o     (stage_start)
@@ -297,7 +323,6 @@ module cur_idx_chunks #(
       wait_win_q[wait_free]     <= fetch_i.win;
       wait_job_q[wait_free]     <= fetch_i.job;
       wait_bag_q[wait_free]     <= fetch_i.bag;
-      wait_start_q[wait_free]   <= fetch_i.start;
       wait_count_q[wait_free]   <= fetch_i.count;
       wait_block_q[wait_free]   <= free_block;
       wait_weights_q[wait_free] <= job_table_i[JobIdxW'(fetch_i.job)].desc.weights_en;
@@ -597,6 +622,10 @@ module cur_idx_chunks #(
 
   a_refill_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni) refill |-> act_q[refill_group]);
+
+  a_start_before_refill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_write_q |-> !(refill && (refill_group == start_group_q)));
 
   a_order_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_accept |-> order_ready);
