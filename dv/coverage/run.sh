@@ -4,31 +4,59 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 COV_DIR=${COV_DIR:-build/cov}
-COV_BUILDS=${COV_BUILDS:-default reduced}
+COV_BUILDS=${COV_BUILDS:-default reduced train train_reduced}
 PY=${PY:-python3}
 export COV_DIR
 
-declare -A CONFIG=([default]=CfgDefault [reduced]=CfgReduced [smallest]=CfgSmallest [largest]=CfgLargest)
+declare -A CONFIG=([default]=CfgDefault [reduced]=CfgReduced [smallest]=CfgSmallest [largest]=CfgLargest
+  [train]=CfgTraining [train_reduced]=CfgTrainingReduced [train_smallest]=CfgTrainingSmallest
+  [train_largest]=CfgTrainingLargest)
 start=$(date +%s)
 mkdir -p "$COV_DIR"
 
-# Build one binary per build
-for b in $COV_BUILDS; do
-  echo "coverage: building $b"
+# Build one binary per build, all at once so that one build's elaboration overlaps another's
+# compile
+build_one() {
+  local b=$1
+  local files=rtl/cur_sls_infer.f
+  local defines=+define+CUR_CFG="${CONFIG[$b]}"
+  local cover=dv/coverage/cover.sv
   mkdir -p "$COV_DIR/$b"
+
+  # Pick the top of the variant
+  if [[ $b == train* ]]; then
+    files=rtl/cur_sls_train.f
+    defines="$defines +define+CUR_TRAIN"
+    cover=dv/coverage/cover_train.sv
+  fi
+
   # Compile without C++ optimization: the generated code is large and a build at -Os takes
   # about 15 minutes, against a few seconds per test saved
-  if ! verilator --binary --timing --assert --coverage-line --coverage-user \
+  verilator --binary --timing --assert --coverage-line --coverage-user \
     --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
     --build-jobs "$(nproc)" --output-groups 0 \
     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-    --Mdir "$COV_DIR/$b/obj" -o sim --top-module tb_top +define+CUR_CFG="${CONFIG[$b]}" \
-    -f rtl/cur_sls_infer.f -f dv/tb/tb.f dv/coverage/cover.sv >"$COV_DIR/$b/build.log" 2>&1; then
+    --Mdir "$COV_DIR/$b/obj" -o sim --top-module tb_top $defines \
+    -f "$files" -f dv/tb/tb.f $cover >"$COV_DIR/$b/build.log" 2>&1
+}
+
+declare -A build_pid
+for b in $COV_BUILDS; do
+  echo "coverage: building $b"
+  build_one "$b" &
+  build_pid[$b]=$!
+done
+build_failed=0
+for b in $COV_BUILDS; do
+  if wait "${build_pid[$b]}"; then
+    echo "coverage: built $b in $(($(date +%s) - start)) s"
+  else
     tail -20 "$COV_DIR/$b/build.log"
     echo "coverage: FAIL, build $b did not compile (log $COV_DIR/$b/build.log)"
-    exit 1
+    build_failed=1
   fi
 done
+[ "$build_failed" -eq 0 ] || exit 1
 
 # Run the top-level tests on the prebuilt binaries
 build_args=()
@@ -37,7 +65,7 @@ rm -rf "$COV_DIR/runs"
 echo "coverage: running the top-level tests"
 set +e
 CUR_BUILD_DIR="$COV_DIR/runs" \
-  CUR_SIM='bash dv/coverage/sim.sh {defines} {workdir} {seed} {plusargs}' \
+  CUR_SIM='bash dv/coverage/sim.sh "{defines}" {workdir} {seed} {plusargs}' \
   CUR_SIM_RANDOM_INIT='+verilator+rand+reset+2' \
   "$PY" dv/run_tests.py --no-unit "${build_args[@]}" ${COV_TEST_ARGS:-} 2>&1 | tee "$COV_DIR/tests.log"
 tests_status=${PIPESTATUS[0]}
@@ -59,7 +87,24 @@ if [ "$runs" -eq 0 ]; then
   exit 1
 fi
 
-# Merge and summarize
+# Summarize each variant on its own
+for variant in infer train; do
+  data=()
+  for dir in "$COV_DIR"/runs/*/; do
+    [ -s "$dir/coverage.dat" ] || continue
+    kind=infer
+    [[ $(basename "$dir") == *.train* ]] && kind=train
+    if [ "$kind" = "$variant" ]; then data+=("$dir/coverage.dat"); fi
+  done
+  [ "${#data[@]}" -ne 0 ] || continue
+  echo "coverage: $variant variant, ${#data[@]} runs"
+  verilator_coverage --write "$COV_DIR/merged_$variant.dat" "${data[@]}"
+  "$PY" dv/coverage/summary.py "$COV_DIR/merged_$variant.dat" --exclusions dv/coverage/exclusions.txt \
+    --missed "$COV_DIR/missed_$variant.txt" >"$COV_DIR/summary_$variant.txt" || true
+  grep -E "^(total|cover points)" "$COV_DIR/summary_$variant.txt" || true
+done
+
+# Merge both variants and summarize
 echo "coverage: merging $runs runs"
 verilator_coverage --write "$COV_DIR/merged.dat" "$COV_DIR"/runs/*/coverage.dat
 verilator_coverage --write-info "$COV_DIR/coverage.info" "$COV_DIR/merged.dat"

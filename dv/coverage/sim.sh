@@ -1,21 +1,31 @@
 #!/usr/bin/env bash
 # Run one top-level test on a prebuilt coverage binary
-# Arguments: +define+CUR_CFG=<config> <workdir> <seed> <plusargs...>
+# Arguments: "<defines>" <workdir> <seed> <plusargs...>
 set -uo pipefail
 
-define=$1
+defines=$1
 workdir=$2
 seed=$3
 shift 3
 
 # Pick the binary of the build named by the configuration define
-case "${define#+define+CUR_CFG=}" in
+config=
+for define in $defines; do
+  case "$define" in
+    +define+CUR_CFG=*) config=${define#+define+CUR_CFG=} ;;
+  esac
+done
+case "$config" in
   CfgDefault) build=default ;;
   CfgReduced) build=reduced ;;
   CfgSmallest) build=smallest ;;
   CfgLargest) build=largest ;;
+  CfgTraining) build=train ;;
+  CfgTrainingReduced) build=train_reduced ;;
+  CfgTrainingSmallest) build=train_smallest ;;
+  CfgTrainingLargest) build=train_largest ;;
   *)
-    echo "Error: no coverage build for '$define'"
+    echo "Error: no coverage build for '$defines'"
     exit 2
     ;;
 esac

@@ -139,11 +139,14 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("coverage", help="merged coverage data file")
     parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--cover-file", default="dv/coverage/cover.sv")
+    parser.add_argument("--cover-file", action="append",
+                        help="file of test plan cover points (repeatable); both tops by default")
     parser.add_argument("--min-line", type=float, default=90.0)
     parser.add_argument("--min-branch", type=float, default=90.0)
     parser.add_argument("--missed", help="write uncovered RTL points to this file")
     args = parser.parse_args()
+    cover_files = {os.path.normpath(f) for f in
+                   (args.cover_file or ["dv/coverage/cover.sv", "dv/coverage/cover_train.sv"])}
 
     rules = load_exclusions(args.exclusions)
     excluder = Excluder(rules)
@@ -155,7 +158,7 @@ def main():
     for p in points:
         path = os.path.normpath(p.get("f", ""))
         kind = p.get("t", "")
-        if kind in ("user", "covergroup") and path == os.path.normpath(args.cover_file):
+        if kind in ("user", "covergroup") and path in cover_files:
             name = p.get("h", "?")
             name = re.sub(r"^.*?u_cover\.", "", name)
             name = re.sub(r"__BRA__(\w+?)__KET____DOT__", r"[\1].", name)
@@ -203,6 +206,25 @@ def main():
     branch_pct = percent(total[2], total[3])
     print(f"{'total':10s} {total[0]:6d}/{total[1]:<6d}{line_pct:5.1f}% "
           f"{total[2]:6d}/{total[3]:<6d}{branch_pct:5.1f}%")
+
+    # Files, with those below the line or branch floor marked
+    files = {}
+    for (path, _), hit in lines.items():
+        f = files.setdefault(path, [0, 0, 0, 0])
+        f[0] += hit
+        f[1] += 1
+    for (path, *_), hit in branches.items():
+        f = files.setdefault(path, [0, 0, 0, 0])
+        f[2] += hit
+        f[3] += 1
+    print()
+    print(f"{'file':40s} {'lines':>16s} {'branches':>16s}")
+    for path in sorted(files):
+        f = files[path]
+        low = (percent(f[0], f[1]) < args.min_line or percent(f[2], f[3]) < args.min_branch)
+        print(f"{path:40s} {f[0]:6d}/{f[1]:<6d}{percent(f[0], f[1]):5.1f}% "
+              f"{f[2]:6d}/{f[3]:<6d}{percent(f[2], f[3]):5.1f}%{'  below' if low else ''}")
+    print()
 
     print(f"excluded points: {excluded}")
     for rule in rules:
