@@ -1128,11 +1128,13 @@ from Little's law (entries held = chunk rate x residence). At C = 16 in the
 workload above, each row port keeps 255 of its 256 reads in flight for 523
 cycles each (the 400-cycle memory latency plus the wait for in-order delivery),
 and the chunk window holds 252 of its 256 entries for 1,917 cycles each. These
-two resources bound the row ports to 94% of their beat slots. A reducer slot
-group is released to the next chunk as soon as the gather has taken the last
-index of the chunk that holds it, because a later chunk of the same group
-reaches the reducer behind it in issue order, and up to two chunks hold one
-group at a time.
+two resources bound the row ports to 94% of their beat slots. In builds where
+one port feeds each reducer, a reducer slot group is released to the next chunk
+as soon as the gather has taken the last index of the chunk that holds it. A
+later chunk of the same group then reaches the reducer behind it in issue
+order, and up to two chunks hold one group at a time. This holds in every
+build except two_reducers (P = 4, R = 2), where two ports feed each reducer and
+a group is held until the reducer drains its chunk.
 
 Ordering inside the block
 =========================
@@ -1164,3 +1166,12 @@ counterexamples that led to a rule is repeated by a top-level test.
    * - In the update unit, an index whose hazard entry is released in the cycle
        it is looked up waits one cycle, so it cannot park behind a freed entry.
      - same_row_release
+   * - A reducer slot group is released before its chunk drains only where one
+       port feeds each reducer. Where two ports feed a reducer, rows of a later
+       chunk of the group could arrive before the earlier chunk is finished
+       and mix with its rows.
+     - build_range on the two_reducers build
+
+The models leave out the ports, so the last rule is checked in simulation
+instead. The reducer asserts that every line for a slot that is accumulating a
+chunk carries that chunk's window index (``a_slot_one_chunk``).
