@@ -212,7 +212,10 @@ module cur_split #(
             status = stop_i[p].status;
           end
         end
-        if (cur_valid_q && (cur_q.job == JobW'(j)) && abort_any[j] && !hit) begin
+        // Skip a bag whose last chunk is admitted in this cycle, and the end entry, because
+        // both have already started and the abort must land on the next bag or not at all
+        if (cur_valid_q && (cur_q.job == JobW'(j)) && abort_any[j] && !cur_q.last && !cur_done
+            && !hit) begin
           hit    = 1'b1;
           bag    = cur_q.bag;
           status = StatusAborted;
@@ -348,6 +351,28 @@ module cur_split #(
   a_chunk_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       admit_chunk |-> (chunk_count != '0) && (cur_chunk_q < cur_chunks_q));
+
+  // Track the bag whose admission finished last cycle
+  logic            admitted_q;
+  logic [JobW-1:0] admitted_job_q;
+  logic [BagW-1:0] admitted_bag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      admitted_q     <= 1'b0;
+      admitted_job_q <= '0;
+      admitted_bag_q <= '0;
+    end else begin
+      admitted_q     <= admit && cur_done && !cur_q.last;
+      admitted_job_q <= cur_q.job;
+      admitted_bag_q <= cur_q.bag;
+    end
+  end
+
+  a_abort_not_started :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      admitted_q |-> !(stop_q[admitted_job_q] && (stop_status_q[admitted_job_q] == StatusAborted)
+      && (stop_bag_q[admitted_job_q] == admitted_bag_q)));
 
   initial assert (Cfg.merge_words >= MergeStackDepth * MaxDim);
 `endif
