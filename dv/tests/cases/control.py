@@ -236,9 +236,32 @@ def desc_read_error(s):
     s.check_stream_done()
 
 
+def desc_error_resume(s):
+    busy_memory(s)
+    rows = 64
+    r = s.setup_ring(0, desc_size=8, cpl_size=4)
+    s.submit(0, [s.job(bags=[[1, 2]], dim=8, rows=rows)], doorbell=False)
+    bad = r.desc_base + m.DESC_BYTES
+    s.slverr(bad, bad + m.DESC_BYTES - 1)
+    r.tail = 2
+    s.doorbell(0)
+    s.expect_records(0, 1)
+    s.poll(ring_reg(0, STATUS), 0x1, 0x1)
+    s.read(ring_reg(0, DESC_HEAD), 2)
+    # Resume the ring: the failed fetch gave its completion entry back, so three jobs fit
+    s.write(ring_reg(0, CTRL), 0x1)
+    s.submit(0, [s.job(bags=random_bags(s.rng, 3, 1, 6, rows), dim=8, rows=rows) for _ in range(3)])
+    s.expect_records(0, 3, free=False)
+    s.read(ring_reg(0, CPL_TAIL), 0)
+    s.free_records(0)
+    s.check_stream_done()
+
+
 TESTS = [
     dict(name="desc_read_error", builds=["default"], seed=18, build=desc_read_error,
          doc="SLVERR on a descriptor read halts its ring, other rings go on"),
+    dict(name="desc_error_resume", builds=["default"], seed=19, build=desc_error_resume,
+         doc="a failed descriptor fetch returns its completion entry, so the resumed ring fills its queue"),
     dict(name="ring_interrupts", builds=["default"], seed=17, build=interrupts,
          doc="done and error interrupt status, summary register and irq_o"),
     dict(name="regs_basic", builds=["default"], seed=1, build=registers,
