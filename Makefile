@@ -13,7 +13,7 @@ PY_PKGS   := numpy==2.4.6 ml-dtypes==0.7.0 softfloatpy==1.2.3.post1
 include tools/tools.mk
 
 # Units whose mutants run in CI: those whose own tests pass
-MUTANT_UNITS ?= regs idx split gather rob reduce arith merge post out
+MUTANT_UNITS ?= regs idx split gather rob reduce arith merge post out update
 
 .PHONY: all lint lint-verilator lint-slang test elab coverage formal deep-bag mutants model synth pnr print-sim clean
 
