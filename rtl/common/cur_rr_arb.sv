@@ -43,12 +43,18 @@ module cur_rr_arb #(
   end
 
   // Move the priority past the granted request
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mask_q <= '1;
-    end else if (advance_i && (req_i != '0)) begin
-      mask_q <= ~((pick << 1) - N'(1)) & ~pick;
+  if (N > 1) begin : g_rotate
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        mask_q <= '1;
+      end else if (advance_i && (req_i != '0)) begin
+        mask_q <= ~((pick << 1) - N'(1)) & ~pick;
+      end
     end
+  end else begin : g_single
+    logic unused_advance;
+    assign unused_advance = advance_i;
+    assign mask_q = '1;
   end
 
 `ifndef SYNTHESIS

@@ -105,7 +105,13 @@ module cur_gather #(
   logic  [          RowBytesW-1:0]             in_row_bytes;
 
   assign in_local = (Cfg.reducers >= Cfg.ports) ? LocalW'(quad_i.reducer >> PortShift) : '0;
-  assign in_base  = HolderW'(in_local) << WayW;
+  if (Locals > 1) begin : g_base
+    assign in_base = HolderW'(in_local) << WayW;
+  end else begin : g_base_single
+    logic unused_local;
+    assign unused_local = ^in_local;
+    assign in_base = '0;
+  end
 
   always_comb begin
     in_way = '0;
