@@ -26,19 +26,26 @@ $(PY):
 # File list of a build: the training top for train_* builds
 build_f = $(if $(filter train_%,$(1)),$(TRAIN_F),$(RTL_F))
 
-# Lint each shipped build
+# Lint each shipped build, several builds at once
+ALL_BUILDS := $(BUILDS) $(TRAIN_BUILDS)
+CHECK_JOBS ?= $(shell n=$$(nproc); [ $$n -gt 4 ] && n=4; echo $$n)
+
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	@$(foreach b,$(BUILDS) $(TRAIN_BUILDS), \
-	  echo "lint: verilator $(b)" && \
-	  verilator --lint-only -Wall --top-module cur_build_$(b) rtl/lint/waivers.vlt \
-	    -f $(call build_f,$(b)) syn/builds/cur_build_$(b).sv &&) true
+	@$(MAKE) -s -j$(CHECK_JOBS) $(addprefix lint-verilator-,$(ALL_BUILDS))
 
 lint-slang:
-	@$(foreach b,$(BUILDS) $(TRAIN_BUILDS), \
-	  echo "lint: slang $(b)" && \
-	  slang --quiet --top cur_build_$(b) -f $(call build_f,$(b)) syn/builds/cur_build_$(b).sv &&) true
+	@$(MAKE) -s -j$(CHECK_JOBS) $(addprefix lint-slang-,$(ALL_BUILDS))
+
+lint-verilator-%:
+	@echo "lint: verilator $*"
+	@verilator --lint-only -Wall --top-module cur_build_$* rtl/lint/waivers.vlt \
+	  -f $(call build_f,$*) syn/builds/cur_build_$*.sv
+
+lint-slang-%:
+	@echo "lint: slang $*"
+	@slang --quiet --top cur_build_$* -f $(call build_f,$*) syn/builds/cur_build_$*.sv
 
 # Self-checking unit and top-level tests
 test: $(PY)
@@ -46,9 +53,13 @@ test: $(PY)
 
 # Elaboration checks: latches, loops, undriven and multiply driven nets
 elab:
-	@$(foreach b,$(BUILDS) $(TRAIN_BUILDS), \
-	  echo "elab: $(b)" && \
-	  $(ELAB_CMD) --top cur_build_$(b) -f $(call build_f,$(b)) syn/builds/cur_build_$(b).sv &&) true
+	@$(MAKE) -s -j$(CHECK_JOBS) $(addprefix elab-,$(ALL_BUILDS))
+
+elab-%:
+	@echo "elab: $*"
+	@mkdir -p $(BUILD)
+	@$(ELAB_CMD) --top cur_build_$* -f $(call build_f,$*) syn/builds/cur_build_$*.sv > $(BUILD)/elab_$*.log 2>&1 \
+	  || { cat $(BUILD)/elab_$*.log; exit 1; }
 
 # Line, branch and cover point coverage of the top-level tests
 coverage: $(PY)
