@@ -164,8 +164,8 @@ module cur_split_grant #(
   logic [          R-1:0][    WorkW-1:0]              active_q;
   logic [          R-1:0][    WorkW-1:0]              done_q;
   logic [          R-1:0][    WorkW-1:0]              work_q;
-  logic [     LinesW-1:0]                             group_lines_q [MaxReducers][S] [Tenants];
-  logic [            1:0]                             group_log2_q  [MaxReducers][S];
+  logic [            1:0]                             group_log2_q   [MaxReducers][S];
+  logic [          R-1:0][   LinesW-1:0]              group_released;
   logic [MaxReducers-1:0][        S-1:0]              tenant_head_q;
   logic [MaxReducers-1:0][        S-1:0][TenantW-1:0] tenants_q;
   logic [          R-1:0]                             has;
@@ -312,8 +312,7 @@ module cur_split_grant #(
         active = active_q[r];
         done = done_q[r] + WorkW'(line_done_i[r]);
         drained = slot_free_i[r].slot;
-        released =
-            group_lines_q[r][drained[$clog2(S)-1:0]][tenant_head_q[r][drained[$clog2(S)-1:0]]];
+        released = group_released[r];
         for (int p = 0; p < P; p++) begin
           if (EarlyFree && issued_valid_i[p] && (issued_reducer_i[p] == RedW'(r))) begin
             logic [$clog2(S)-1:0] slot;
@@ -350,8 +349,22 @@ module cur_split_grant #(
   always_ff @(posedge clk_i) begin
     if (take) begin
       group_log2_q[pick_reducer][pick_base] <= g2_log2_group_q;
-      group_lines_q[pick_reducer][pick_base][tenant_head_q[pick_reducer][pick_base]
-          ^ (tenants_q[pick_reducer][pick_base] != '0)] <= g2_lines_q;
+    end
+  end
+
+  // Keep the line counts of each reducer's groups apart, since every reducer reads one a cycle and
+  // a single array of all of them is over the flop limit.
+  for (genvar r = 0; r < R; r++) begin : g_group_lines
+    logic [   LinesW-1:0] lines_q      [S][Tenants];
+    logic [$clog2(S)-1:0] drained_base;
+
+    assign drained_base = slot_free_i[r].slot[$clog2(S)-1:0];
+    assign group_released[r] = lines_q[drained_base][tenant_head_q[r][drained_base]];
+
+    always_ff @(posedge clk_i) begin
+      if (take && (pick_reducer == RedW'(r))) begin
+        lines_q[pick_base][tenant_head_q[r][pick_base]^(tenants_q[r][pick_base]!='0)] <= g2_lines_q;
+      end
     end
   end
 
