@@ -98,9 +98,11 @@ reducer holds.
        names a ready chunk that got no slot, once.
    * - ``a_slot_owner``, ``a_slot_place``
      - A granted slot group is free and aligned, lies inside the reducer, and
-       its port is the reducer's. A group is free again once the gather reports
-       that it has taken its chunk's last index, and its base slot holds at
-       most two chunks that the reducer has not drained.
+       its port is the reducer's. Where one port feeds each reducer, a group is
+       free again once the gather reports that it has taken its chunk's last
+       index, and its base slot holds at most two chunks that the reducer has
+       not drained. Where several ports feed one reducer, a group is free again
+       only once the reducer drains its chunk.
 
 Proof sizes and assumptions
 ===========================
@@ -158,7 +160,17 @@ The assumptions restate the unit contracts:
   arrive in fetch order, merge frees window entries in order and a chunk's
   entry only after its grant or skip, merge returns no more blocks than it
   holds, each gather reports a granted chunk once, reducers drain only chunks
-  that hold a group, and stops name an open job.
+  that hold a group, idx takes every grant in the cycle it is offered, and
+  stops name an open job.
+
+Split pushes a cancel to idx and a skip to merge in the same cycle. If the
+cancel waited in split's grant queue, merge could free the skipped entry and
+split could fetch a new chunk into it before idx saw the cancel, so the proof
+takes every grant at once, as idx does (its grant ready is tied high). The
+split proof has one port and two reducers, so it checks early release of slot
+groups. Builds in which several ports feed one reducer hold a group until
+drain, and that case is checked in simulation, where the checker derives the
+condition from the build as the grant unit does.
 
 Each ``.sby`` file splits its properties into groups, one bounded task each,
 because the solver reaches a greater depth on a few properties at a time. Each
@@ -167,8 +179,9 @@ job's second bag, an error token, a two-line bag, eight live window entries
 and a combine; for the deep merge proof a combine, a window index used a
 second time, and a combine at stack level 2 after two earlier combines; for
 split a full window, all blocks reserved, a stop END in mid-bag, a group of
-eight slots, a cancel and a second job), which shows that the assumptions
-leave those traces reachable.
+eight slots, a cancel, a second job, a grant into a group that still holds an
+undrained chunk and a drain while two chunks hold one group), which shows that
+the assumptions leave those traces reachable.
 
 Simulation
 ==========
@@ -223,15 +236,19 @@ counts clock cycles from the release of reset.
    * - ``split_credit credit``
      - ``a_window_cap``, ``a_blocks_cap``, ``a_win_index``
      - 9
-     - pass (21 s)
+     - pass (22 s)
    * - ``split_credit order``
      - ``a_end_owed``, ``a_entry_open``, ``a_adm_order``
      - 11
-     - pass (32 s)
+     - pass (34 s)
    * - ``split_credit grant``
-     - ``a_grant_once``, ``a_skip_once``, ``a_slot_owner``, ``a_slot_place``
-     - 13
-     - pass (31 s)
+     - ``a_grant_once``, ``a_skip_once``
+     - 16
+     - pass (412 s)
+   * - ``split_credit slots``
+     - ``a_slot_owner``, ``a_slot_place``
+     - 16
+     - pass (153 s)
    * - ``merge_deep deep``
      - ``a_out_job``, ``a_bag_order``, ``a_line_order``, ``a_line_last``,
        ``a_bag_whole``, ``a_token_bags``
@@ -248,7 +265,7 @@ counts clock cycles from the release of reset.
    * - ``split_credit cover``
      - all split covers
      - 16
-     - all reached (37 s)
+     - all reached (129 s)
 
 The times of the ``merge_order`` tasks are wall-clock seconds with four tasks
 at a time, and the others are processor seconds. The cover tasks
@@ -259,7 +276,13 @@ whose operands are both combines ends at cycle 19, so its depth of 20 covers
 a window wrap and combines at two stack levels. Deeper stacks are checked by
 the same properties in simulation (the merge unit test reaches 20 entries).
 In the split proof a full window is reached at cycle 8 and all merge blocks at
-cycle 5, so both caps are met at their limit within the depth.
+cycle 5, so both caps are met at their limit within the depth. A grant into a
+group that still holds an undrained chunk is first reached at cycle 13, and a
+drain while two chunks hold one group at cycle 14, so the depth of 16 of the
+``grant`` and ``slots`` tasks checks traces in which a second chunk takes a
+group and the first drains from it. In a single task the four grant
+properties had not passed cycle 15 after six processor minutes, so they are
+split into two tasks.
 
 In simulation, with both checkers bound, no property failed in:
 
@@ -267,7 +290,15 @@ In simulation, with both checkers bound, no property failed in:
   8, 16 and 32 lanes, stacks up to 20 entries);
 * the top-level tests sum_bag_sizes, sum_many_chunks, sum_all_reducers,
   sum_padding, sum_two_rings, oob_abort and slverr_row, on the default and
-  reduced builds.
+  reduced builds;
+* target_beat_slots on the default build, and build_range on its eight builds,
+  which include the two_reducers build that holds slot groups until drain.
+
+On a copy of the two_reducers build with early release forced on, build_range
+(seed 81) fails. The checker's ``a_slot_owner`` fires at the first grant into a
+group that the build still holds, and with the checker also forced to early
+release, the reducer's ``a_slot_one_chunk`` fires before the first wrong
+output beat (bag 0, beat 0).
 
 Hazard table
 ============

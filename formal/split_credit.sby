@@ -2,6 +2,7 @@
 credit
 order
 grant
+slots
 cover
 
 [options]
@@ -10,7 +11,9 @@ credit: depth 9
 order: mode bmc
 order: depth 11
 grant: mode bmc
-grant: depth 13
+grant: depth 16
+slots: mode bmc
+slots: depth 16
 cover: mode cover
 cover: depth 16
 
@@ -23,7 +26,8 @@ read_slang -D FORMAL --top cur_split_credit_formal cur_pkg.sv cur_fifo.sv cur_ra
 prep -top cur_split_credit_formal
 credit: chformal -assert -remove t:$check c:u_props.a_window_cap %d c:u_props.a_blocks_cap %d c:u_props.a_win_index %d
 order: chformal -assert -remove t:$check c:u_props.a_end_owed %d c:u_props.a_entry_open %d c:u_props.a_adm_order %d
-grant: chformal -assert -remove t:$check c:u_props.a_grant_once %d c:u_props.a_skip_once %d c:u_props.a_slot_owner %d c:u_props.a_slot_place %d
+grant: chformal -assert -remove t:$check c:u_props.a_grant_once %d c:u_props.a_skip_once %d
+slots: chformal -assert -remove t:$check c:u_props.a_slot_owner %d c:u_props.a_slot_place %d
 cover: chformal -assert -remove
 
 [files]
