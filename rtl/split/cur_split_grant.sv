@@ -434,16 +434,18 @@ module cur_split_grant #(
         take && (pick_reducer == RedW'(r)) |-> tenants_q[r][pick_base] != TenantW'(Tenants));
   end
 
-  for (genvar p = 0; p < P; p++) begin : g_issued_check
-    a_issued_busy_group :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        EarlyFree && issued_valid_i[p] |->
+  if (EarlyFree) begin : g_early
+    for (genvar p = 0; p < P; p++) begin : g_issued_check
+      a_issued_busy_group :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        issued_valid_i[p] |->
         (free_q[issued_reducer_i[p]] & (S'((1 << (1 << group_log2_q[issued_reducer_i[p]][
         issued_slot_i[p][$clog2(
-        S
-    )-1:0]])) - 1) << issued_slot_i[p][$clog2(
-        S
-    )-1:0])) == '0);
+          S
+      )-1:0]])) - 1) << issued_slot_i[p][$clog2(
+          S
+      )-1:0])) == '0);
+    end
   end
 `endif
 
