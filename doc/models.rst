@@ -40,9 +40,9 @@ deadlock check is a liveness property instead.
      - 49 to 61 s
      - pass
    * - ``hazard.m``
-     - 257,256
-     - 2,152,260
-     - 64 to 75 s
+     - 471,527
+     - 2,979,860
+     - 160 to 163 s
      - pass
 
 The times are the range of two runs on an eight-core machine that was shared
@@ -177,14 +177,20 @@ Hazard table
 ============
 
 ``model/hazard.m`` models the update pipeline one clock cycle per rule. The
-index stream presents indices in batch order. An index passes a bounds check
-stage and then a table stage, which claims the index's entry and issues the
-row and state reads, or parks the index at the tail of the entry's list in the
-shared parked store. The memory's read data and write responses arrive in any
-order and after any delay, chosen per cycle. When both write responses of an
-entry have arrived, the entry is released to its oldest parked index, which
-issues its reads in that cycle, or freed. The table stage holds its index while
-the parked store is full.
+index stream presents index positions in batch order, each with a flag that
+ends its bag. A position passes the bounds check, and the first update of a bag
+takes a free gradient slot and starts the bag's gradient row read. Updates then
+wait in a queue, in batch order, until the gradient row of their bag has
+arrived, and only then move to the table stage. The table stage claims the
+index's entry and issues the row and state reads, or parks the index at the
+tail of the entry's list in the shared parked store. The memory's read data,
+write responses and gradient rows arrive after any delay, chosen per cycle.
+Read data and write responses arrive in any order, and gradient rows arrive
+in load order. When both write responses of an entry have arrived, the entry
+is released to its oldest parked index, which issues its reads in that cycle,
+or freed. The table stage holds its index while the parked store is full. A
+gradient slot is freed once its bag has ended and no update of the bag waits,
+is parked or holds an entry.
 
 .. list-table:: Sizes
    :header-rows: 1
@@ -193,7 +199,7 @@ the parked store is full.
      - Model
      - Default build
    * - batch
-     - 5 indices, each row 0, 1, 2 or out of range
+     - 4 index positions in any number of bags, each row 0, 1, 2 or out of range
      - up to 2^24
    * - table
      - 2 entries, entry = row mod 2, so rows 0 and 2 share entry 0
@@ -201,9 +207,20 @@ the parked store is full.
    * - parked store
      - 2 places
      - 64 entries
+   * - gradient slots
+     - 2
+     - 64
+   * - update queue
+     - 2 updates
+     - 512
    * - access errors
-     - at most 1, on a read or a write response
+     - at most 1, on a read, a write response or a gradient row
      -
+
+At these sizes a bag can wait for a free gradient slot while the table holds
+entries of earlier bags, and a gradient read error can arrive while entries are
+held and indices are parked. A batch of 5 positions had explored more than 3.7
+million states after 17 minutes without finishing, so it is left out.
 
 The model keeps each row and each Adagrad state word as an update counter.
 Reads take their value when they issue, and writes become visible when their
@@ -216,14 +233,27 @@ checks the following:
 * Updates to one row land in batch order.
 * A parked index always waits behind a busy entry, and a free entry has no
   parked index.
+* An update enters the table only after its bag's gradient row has arrived,
+  and its gradient slot stays allocated while the update waits, is parked or
+  holds an entry.
+* A busy entry always waits for a read, a write response or the drop of a
+  claim, before and after a stop.
 * Without an access error every index before the first out-of-range index is
   applied and none after it.
-* From every state the batch can complete (a liveness property).
+* From every state the job can complete with every entry released, every
+  parked index gone and every gradient slot free (a liveness property).
+  Because a stop is never undone, this also means that after any stop every
+  entry is released and the job completes.
 
-The model leaves out the arithmetic, the gradient read, the counting pass of
-mean mode, the zero bounds policy, the write port's own backpressure and the
-hash. The images after an access error are not checked, because the
-specification leaves them open.
+The model leaves out the arithmetic, the counting pass of mean mode, the zero
+bounds policy, padding, bags without updates, index read errors (which stop
+the stream like an out-of-range index), software abort, the write port's own
+backpressure and the hash. The release register and the wake path of the
+table are left out as well, because they only delay a release. After a halt
+the table as built wakes the parked indices of an entry one at a time and
+drops each one as a claim, while the model drops them at once. The images
+after an access error are not checked, because the specification leaves them
+open.
 
 Decisions for update
 --------------------
@@ -234,11 +264,29 @@ Decisions for update
   have arrived. The oldest parked index claims the entry in the same cycle.
 * The stall for a full parked store holds the table stage whether or not its
   index would park.
-* After an out-of-range index in abort mode the stream stops, and every index
-  already in the table or parked still runs.
-* After a read or write error the stream stops and nothing new issues. A read
-  that returns later issues no writes, and the parked indices are dropped when
-  their entry is released.
+* The gradient row of a bag is read with the bag's first update, into a free
+  slot. When no slot is free the stream waits. An update enters the table only
+  once its bag's gradient row has arrived, and the updates of later bags wait
+  behind it.
+* After an out-of-range index in abort mode the stream stops, and every update
+  that has passed the bounds check still runs, whether it waits for its
+  gradient row, is in the table or is parked.
+* After a read, write or gradient read error the stream stops, the waiting
+  updates are dropped and nothing new issues. A claim made after the halt
+  issues no reads and is dropped. A row read issued before the stop still
+  returns, and an entry is released when every read and write it issued has
+  been answered, whether or not it wrote. Its parked indices are dropped at
+  that release.
+* A gradient read error halts the unit one cycle after the row arrives, as the
+  error is registered first. In that cycle an update of the failing bag can
+  still reach the table stage, where it claims or parks after the halt and is
+  dropped.
+* The specification says that a row read issued before the stop is still
+  written back. The write merge as built drops a row command that reaches it
+  after the halt, so the model lets a read that returns after a halt end with
+  or without its writes. Both end in the release above.
+* The job completes when every read and write it issued has been answered,
+  the table and the parked store are empty and every gradient slot is free.
 
 Counterexamples
 ===============
@@ -321,3 +369,9 @@ runs are not part of ``make model``.
    * - a release frees the entry without waking its parked index
      - updates before the first failure are missing, and the batch never
        completes
+   * - after a halt, an entry whose read returns without write-back waits
+       for a write response
+     - an entry is busy with no access outstanding, in a batch where bag 0
+       = [1] and bag 1 starts with 1, bag 1's gradient read fails and the read
+       of bag 0's update returns after the halt. With that check removed, the
+       liveness property fails at a batch of 3

@@ -1,10 +1,12 @@
 -- Row-hazard table of the update pipeline
 
 const
-  BATCH: 5;
+  BATCH: 4;
   ROWS: 3;
   ENTRIES: 2;
   PLACES: 2;
+  SLOTS: 2;
+  AHEAD: 2;
   FAULTS: 1;
 
 type
@@ -15,24 +17,38 @@ type
   Entry: 0..ENTRIES - 1;
   EntryChoice: 0..ENTRIES;
   Place: 0..PLACES - 1;
+  Slot: 0..SLOTS - 1;
+  Lane: 0..AHEAD - 1;
   Count: 0..BATCH;
   FaultCount: 0..FAULTS;
-  ReadOutcome: 0..1;
+  ReadOutcome: 0..2;
   WriteOutcome: 0..3;
 
-  Phase: enum { IDLE, READING, WRITING };
+  Phase: enum { IDLE, DROPPING, READING, WRITING };
+  Load: enum { FREE, LOADING, LOADED };
 
-  -- one index in a pipeline register
-  Index: record
+  -- index position from idx, with the end of its bag
+  Position: record
     valid: boolean;
     seq: Seq;
     row: RowValue;
+    bag: Seq;
+    last: boolean;
+  end;
+
+  -- update that passed the bounds check
+  Update: record
+    valid: boolean;
+    seq: Seq;
+    row: Row;
+    bag: Seq;
   end;
 
   TableEntry: record
     phase: Phase;
     seq: Seq;
     row: Row;
+    bag: Seq;
     row_data: Count;
     state_data: Count;
     row_write: boolean;
@@ -46,26 +62,36 @@ type
     valid: boolean;
     seq: Seq;
     row: Row;
+    bag: Seq;
     linked: boolean;
     next: Place;
   end;
 
-var
-  -- index stream from idx
-  next_seq: SeqCount;
-  stream: Index;
+  GradientSlot: record
+    load: Load;
+    bag: Seq;
+    closed: boolean;
+  end;
 
-  -- a stop keeps indices out of the table, a halt also stops new issues
+var
+  -- index stream
+  next_seq: SeqCount;
+  next_bag: SeqCount;
+  front: Position;
+
+  -- a stop ends the stream, a halt also stops new issues
   stopped: boolean;
   halted: boolean;
+  halt_next: boolean;
   bounds_fail: SeqCount;
   faults: FaultCount;
 
   -- pipeline
-  bounds_stage: Index;
-  table_stage: Index;
+  ahead: array [Lane] of Update;
+  table_stage: Update;
   table: array [Entry] of TableEntry;
   store: array [Place] of ParkedIndex;
+  gradients: array [Slot] of GradientSlot;
 
   -- memory
   row_memory: array [Row] of Count;
@@ -90,41 +116,101 @@ begin
   return forall p: Place do !store[p].valid end;
 end;
 
-function batch_done(): boolean;
+function ahead_empty(): boolean;
 begin
-  return (stopped | next_seq = BATCH) & !stream.valid &
-    !bounds_stage.valid & !table_stage.valid & store_empty() &
-    (forall e: Entry do table[e].phase = IDLE end);
+  return forall l: Lane do !ahead[l].valid end;
 end;
 
-procedure clear_index(var index: Index);
+function has_slot(bag: Seq): boolean;
 begin
-  undefine index;
-  index.valid := false;
+  return exists s: Slot do gradients[s].load != FREE & gradients[s].bag = bag end;
 end;
 
--- Claim an entry and issue the row and state reads
-procedure claim(e: Entry; seq: Seq; row: Row);
+function slot_of(bag: Seq): Slot;
 begin
-  assert entry_of(row) = e "index claims the wrong entry";
-  alias t: table[e] do
-    assert t.phase = IDLE "entry claimed while another index owns it";
-    t.phase := READING;
-    t.seq := seq;
-    t.row := row;
-
-    -- reads sample memory when they issue
-    t.row_data := row_memory[row];
-    t.state_data := state_memory[row];
-    undefine t.row_write;
-    undefine t.state_write;
+  for s: Slot do
+    if gradients[s].load != FREE & gradients[s].bag = bag then
+      return s;
+    end;
   end;
+  error "update without a gradient slot";
+end;
+
+function loaded(bag: Seq): boolean;
+begin
+  return has_slot(bag) & gradients[slot_of(bag)].load = LOADED;
+end;
+
+-- An update of the slot's bag is still waiting or in the table
+function slot_used(s: Slot): boolean;
+var bag: Seq;
+begin
+  bag := gradients[s].bag;
+  return (exists l: Lane do ahead[l].valid & ahead[l].bag = bag end) |
+    (table_stage.valid & table_stage.bag = bag) |
+    (exists e: Entry do table[e].phase != IDLE & table[e].bag = bag end) |
+    (exists p: Place do store[p].valid & store[p].bag = bag end);
+end;
+
+function job_done(): boolean;
+begin
+  return (stopped | next_seq = BATCH) & !halt_next & !front.valid &
+    ahead_empty() & !table_stage.valid & store_empty() &
+    (forall e: Entry do table[e].phase = IDLE end) &
+    (forall s: Slot do gradients[s].load = FREE end);
+end;
+
+procedure clear_update(var update: Update);
+begin
+  undefine update;
+  update.valid := false;
 end;
 
 procedure free_place(p: Place);
 begin
   undefine store[p];
   store[p].valid := false;
+end;
+
+procedure free_entry(e: Entry);
+begin
+  undefine table[e];
+  table[e].phase := IDLE;
+  table[e].parked := false;
+end;
+
+procedure free_slot(s: Slot);
+begin
+  undefine gradients[s];
+  gradients[s].load := FREE;
+end;
+
+-- Claim an entry and issue the row and state reads
+procedure claim(e: Entry; seq: Seq; row: Row; bag: Seq);
+begin
+  assert entry_of(row) = e "index claims the wrong entry";
+  assert loaded(bag) "update enters the table before its gradient row";
+  alias t: table[e] do
+    assert t.phase = IDLE "entry claimed while another index owns it";
+    t.seq := seq;
+    t.row := row;
+    t.bag := bag;
+    undefine t.row_write;
+    undefine t.state_write;
+
+    -- after a halt the claim issues nothing and is dropped
+    if halted then
+      t.phase := DROPPING;
+      undefine t.row_data;
+      undefine t.state_data;
+    else
+      t.phase := READING;
+
+      -- reads sample memory when they issue
+      t.row_data := row_memory[row];
+      t.state_data := state_memory[row];
+    end;
+  end;
 end;
 
 -- Hand the entry to its oldest parked index, or free it
@@ -135,7 +221,7 @@ begin
     t.phase := IDLE;
     if t.parked & !halted then
       p := t.head;
-      claim(e, store[p].seq, store[p].row);
+      claim(e, store[p].seq, store[p].row, store[p].bag);
       if store[p].linked then
         t.head := store[p].next;
       else
@@ -145,20 +231,18 @@ begin
       end;
       free_place(p);
     else
-      -- after an access error the parked indices are dropped
+      -- drop the parked indices after a halt
       for q: Place do
         if store[q].valid & entry_of(store[q].row) = e then
           free_place(q);
         end;
       end;
-      undefine t;
-      t.phase := IDLE;
-      t.parked := false;
+      free_entry(e);
     end;
   end;
 end;
 
-procedure park(e: Entry; seq: Seq; row: Row);
+procedure park(e: Entry; seq: Seq; row: Row; bag: Seq);
 var p: Place;
 var found: boolean;
 begin
@@ -173,6 +257,7 @@ begin
   store[p].valid := true;
   store[p].seq := seq;
   store[p].row := row;
+  store[p].bag := bag;
   store[p].linked := false;
   undefine store[p].next;
   alias t: table[e] do
@@ -217,9 +302,12 @@ begin
   halted := true;
 end;
 
+-- Outcome 1 answers the read, 2 answers it without write-back after a halt
 function read_valid(e: Entry; outcome: ReadOutcome): boolean;
 begin
-  return outcome = 0 | table[e].phase = READING;
+  return outcome = 0 |
+    (outcome = 1 & (table[e].phase = READING | table[e].phase = DROPPING)) |
+    (outcome = 2 & table[e].phase = READING & halted);
 end;
 
 function write_valid(e: Entry; outcome: WriteOutcome): boolean;
@@ -242,20 +330,26 @@ end;
 startstate "reset"
 begin
   next_seq := 0;
-  clear_index(stream);
+  next_bag := 0;
+  undefine front;
+  front.valid := false;
   stopped := false;
   halted := false;
+  halt_next := false;
   bounds_fail := BATCH;
   faults := 0;
-  clear_index(bounds_stage);
-  clear_index(table_stage);
+  for l: Lane do
+    clear_update(ahead[l]);
+  end;
+  clear_update(table_stage);
   for e: Entry do
-    undefine table[e];
-    table[e].phase := IDLE;
-    table[e].parked := false;
+    free_entry(e);
   end;
   for p: Place do
     free_place(p);
+  end;
+  for s: Slot do
+    free_slot(s);
   end;
   for r: Row do
     row_memory[r] := 0;
@@ -268,15 +362,47 @@ begin
 end;
 
 -- idx presents the next index of the batch (ROWS is out of range)
-ruleset row: RowValue do
+ruleset row: RowValue; last: boolean do
   rule "idx presents index"
-    !stream.valid & !stopped & next_seq < BATCH
+    !front.valid & !stopped & next_seq < BATCH & (last | next_seq < BATCH - 1)
   ==>
   begin
-    stream.valid := true;
-    stream.seq := next_seq;
-    stream.row := row;
+    front.valid := true;
+    front.seq := next_seq;
+    front.row := row;
+    front.bag := next_bag;
+    front.last := last;
     next_seq := next_seq + 1;
+    if next_seq = BATCH then
+      next_bag := 0;
+    elsif last then
+      next_bag := next_bag + 1;
+    end;
+  end;
+endruleset;
+
+-- The gradient rows arrive in load order, and an error halts the unit one cycle later
+ruleset failed: boolean do
+  rule "gradient row arrives"
+    (exists s: Slot do gradients[s].load = LOADING end) & (!failed | faults < FAULTS)
+  ==>
+  var oldest: Slot;
+  var found: boolean;
+  begin
+    found := false;
+    for s: Slot do
+      if gradients[s].load = LOADING then
+        if !found | gradients[s].bag < gradients[oldest].bag then
+          oldest := s;
+          found := true;
+        end;
+      end;
+    end;
+    gradients[oldest].load := LOADED;
+    if failed then
+      faults := faults + 1;
+      halt_next := true;
+    end;
   end;
 endruleset;
 
@@ -289,8 +415,8 @@ ruleset read0: ReadOutcome; read1: ReadOutcome;
     write_valid(0, write0) & write_valid(1, write1) &
     (fault = 0 |
       (faults < FAULTS &
-        ((fault = 1 & (read0 = 1 | write0 != 0)) |
-         (fault = 2 & (read1 = 1 | write1 != 0)))))
+        ((fault = 1 & ((read0 = 1 & table[0].phase = READING) | write0 != 0)) |
+         (fault = 2 & ((read1 = 1 & table[1].phase = READING) | write1 != 0)))))
   ==>
   var old_table: array [Entry] of TableEntry;
   var released: array [Entry] of boolean;
@@ -299,6 +425,8 @@ ruleset read0: ReadOutcome; read1: ReadOutcome;
   var write: WriteOutcome;
   var failed: boolean;
   var e: Entry;
+  var s: Slot;
+  var room: boolean;
   begin
     old_table := table;
     full := store_full();
@@ -315,12 +443,16 @@ ruleset read0: ReadOutcome; read1: ReadOutcome;
       failed := fault = x + 1;
       released[x] := false;
       alias t: table[x] do
-        if read = 1 then
+        if read != 0 & t.phase = DROPPING then
+          release(x);
+          released[x] := true;
+        elsif read != 0 then
           if failed then
             access_error();
           end;
-          if halted then
-            -- no write issues after an access error
+
+          -- after a halt the writes may or may not go out
+          if read = 2 then
             release(x);
             released[x] := true;
           else
@@ -358,38 +490,84 @@ ruleset read0: ReadOutcome; read1: ReadOutcome;
     if table_stage.valid then
       e := entry_of(table_stage.row);
     end;
-    if table_stage.valid & stopped then
-      clear_index(table_stage);
 
     -- hold an index whose entry releases in this cycle
-    elsif table_stage.valid & !full & !released[e] then
+    if table_stage.valid & !full & !released[e] then
       if old_table[e].phase = IDLE then
-        claim(e, table_stage.seq, table_stage.row);
+        claim(e, table_stage.seq, table_stage.row, table_stage.bag);
       else
-        park(e, table_stage.seq, table_stage.row);
+        park(e, table_stage.seq, table_stage.row, table_stage.bag);
       end;
-      clear_index(table_stage);
+      clear_update(table_stage);
     end;
 
-    -- check bounds, then advance into the table stage
-    if bounds_stage.valid & stopped then
-      clear_index(bounds_stage);
-    elsif bounds_stage.valid & !table_stage.valid then
-      if bounds_stage.row = ROWS then
-        stopped := true;
-        bounds_fail := bounds_stage.seq;
-      else
-        table_stage := bounds_stage;
+    -- drop the waiting updates after a halt, else move the oldest loaded one on
+    if halted then
+      for l: Lane do
+        clear_update(ahead[l]);
       end;
-      clear_index(bounds_stage);
+    elsif ahead[0].valid & !table_stage.valid & loaded(ahead[0].bag) then
+      table_stage := ahead[0];
+      for l: Lane do
+        if l < AHEAD - 1 then
+          ahead[l] := ahead[l + 1];
+        end;
+      end;
+      clear_update(ahead[AHEAD - 1]);
     end;
 
-    -- index stream into the bounds stage
-    if stream.valid & stopped then
-      clear_index(stream);
-    elsif stream.valid & !bounds_stage.valid then
-      bounds_stage := stream;
-      clear_index(stream);
+    -- check bounds, load the gradient row with the bag's first update
+    if front.valid & stopped then
+      undefine front;
+      front.valid := false;
+    elsif front.valid & front.row = ROWS then
+      stopped := true;
+      bounds_fail := front.seq;
+      undefine front;
+      front.valid := false;
+    elsif front.valid & !ahead[AHEAD - 1].valid then
+      room := true;
+      if !has_slot(front.bag) then
+        room := false;
+        for f: Slot do
+          if !room & gradients[f].load = FREE then
+            gradients[f].load := LOADING;
+            gradients[f].bag := front.bag;
+            gradients[f].closed := false;
+            room := true;
+          end;
+        end;
+      end;
+      if room then
+        s := slot_of(front.bag);
+        if front.last then
+          gradients[s].closed := true;
+        end;
+        for l: Lane do
+          if front.valid & !ahead[l].valid then
+            ahead[l].valid := true;
+            ahead[l].seq := front.seq;
+            ahead[l].row := front.row;
+            ahead[l].bag := front.bag;
+            undefine front;
+            front.valid := false;
+          end;
+        end;
+      end;
+    end;
+
+    -- free the gradient slots that no update needs any more
+    for f: Slot do
+      if gradients[f].load = LOADED & (gradients[f].closed | stopped) & !slot_used(f) then
+        free_slot(f);
+      end;
+    end;
+
+    -- a gradient error halts at the end of the next cycle
+    if halt_next then
+      halt_next := false;
+      stopped := true;
+      halted := true;
     end;
   end;
 endruleset;
@@ -406,16 +584,29 @@ invariant "a free entry has no parked index"
     table[e].phase = IDLE -> !table[e].parked
   end;
 
+-- an entry is released in the cycle of its last answer, before or after a stop
+invariant "a busy entry waits for a read, a write or a drop"
+  forall e: Entry do
+    table[e].phase = WRITING -> (table[e].row_write | table[e].state_write)
+  end;
+
+invariant "updates past the bounds check hold their gradient slot"
+  (forall l: Lane do ahead[l].valid -> has_slot(ahead[l].bag) end) &
+  (table_stage.valid -> loaded(table_stage.bag)) &
+  (forall p: Place do store[p].valid -> loaded(store[p].bag) end) &
+  (forall e: Entry do table[e].phase != IDLE -> loaded(table[e].bag) end);
+
 -- without an access error the images are exact
 invariant "every update before a bounds error applied, none after"
-  (batch_done() & faults = 0) ->
+  (job_done() & faults = 0) ->
     forall s: Seq do
       applied[s] = (s < bounds_fail)
     end;
 
 invariant "row and state written together"
-  (batch_done() & faults = 0) ->
+  (job_done() & faults = 0) ->
     forall r: Row do row_memory[r] = state_memory[r] end;
 
-liveness "batch completes"
-  batch_done();
+-- a stop is never undone, so this covers every stopped job too
+liveness "every entry is released and the job completes, also after a stop"
+  job_done();
