@@ -1042,7 +1042,8 @@ the bag of p. After a read or write error it is not specified.
   dropped, and the rows and state words that the batch names are not
   specified. Rows that the batch does not name are unchanged. If several
   accesses fail, p is the earliest of them in batch order. A row read that was
-  issued before the stop is still written back. A gradient
+  issued before the stop may end without its write, and no write of the job
+  starts after the stop. A gradient
   read error belongs to the first position of its bag that updates.
 
 Ring errors
