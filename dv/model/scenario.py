@@ -267,11 +267,11 @@ class Scenario:
     def doorbell(self, ring):
         self.write(ring_reg(ring, DESC_TAIL), self.rings[ring].tail)
 
-    def expect_records(self, ring, count, free=True):
+    def expect_records(self, ring, count, free=True, limit=POLL_LIMIT):
         """Wait for count more records, compare them, then free them."""
         r = self.rings[ring]
         target = (r.cpl_tail + count) % r.cpl_size
-        self.poll(ring_reg(ring, CPL_TAIL), target)
+        self.poll(ring_reg(ring, CPL_TAIL), target, limit=limit)
         for _ in range(count):
             job, result, slot = r.pending.pop(0)
             rec = record_of(result, slot)

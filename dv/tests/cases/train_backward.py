@@ -3,19 +3,20 @@
 import bwd_model as bm
 import bwd_scenario as bs
 import sls_model as m
-from scenario import CTRL, ERR_STATUS, IRQ_STATUS, REG_ID, STATUS, busy_memory, random_bags, ring_reg
+from scenario import (CTRL, ERR_STATUS, IRQ_STATUS, POLL_LIMIT, REG_ID, STATUS, busy_memory, random_bags,
+                      ring_reg)
 
 TRAIN = ["train", "train_reduced"]
 COMBOS = [(opt, fmt) for opt in (bm.OPT_SGD, bm.OPT_ADAGRAD) for fmt in (bm.TABLE_FP32, bm.TABLE_BF16)]
 
 
-def run_backward(s, jobs, ring=0, ids=True):
+def run_backward(s, jobs, ring=0, ids=True, limit=POLL_LIMIT):
     """One ring, every job queued at once, records and the image checked after the last."""
     if ids:
         s.check_ids()
     s.setup_ring(ring, desc_size=len(jobs) + 1, cpl_size=len(jobs) + 1)
     results = s.submit(ring, jobs)
-    s.expect_records(ring, len(jobs))
+    s.expect_records(ring, len(jobs), limit=limit)
     return results
 
 
@@ -28,14 +29,20 @@ def same_row_bags(rng, row, count, lo, hi):
 def bwd_same_row(s):
     busy_memory(s)
     jobs = []
+    limit = 0
     for opt, fmt in COMBOS:
         table = bs.Table(s, rows=64, dim=40, table_format=fmt, skew=int(s.rng.integers(0, 64)))
-        jobs.append(bs.Job(s, same_row_bags(s.rng, 17, 6, 1, 30), 0, table=table, optimizer=opt,
-                           pool=m.POOL_SUM))
-        jobs.append(bs.Job(s, same_row_bags(s.rng, 17, 4, 1, 20), 0, table=table, optimizer=opt,
-                           pool=m.POOL_MEAN, log2_chunk=5))
-    run_backward(s, jobs)
-    s.max_cycles = 1500000
+        for count, most, pool, chunk in ((6, 30, m.POOL_SUM, 4), (4, 20, m.POOL_MEAN, 5)):
+            bags = same_row_bags(s.rng, 17, count, 1, most)
+            jobs.append(bs.Job(s, bags, 0, table=table, optimizer=opt, pool=pool, log2_chunk=chunk))
+
+            # Budget the wait by update, because every update of the row waits for the write
+            # response of the one before. An SGD update takes at most one 600-cycle read and one
+            # 600-cycle write response, Adagrad adds the state read, and 200 cycles cover the gaps.
+            updates = sum(len(bag) for bag in bags)
+            limit += updates * (2000 if opt == bm.OPT_ADAGRAD else 1400)
+    run_backward(s, jobs, limit=limit)
+    s.max_cycles = limit + 100000
 
 
 def bwd_hash_collide(s):

@@ -633,6 +633,7 @@ module tb_update #(
     run_job("clean_long", 40, 12, 10, -1, -1, -1, StatusOk, 1'b1);
     run_job("hot_row", 6, 40, 80, -1, -1, -1, StatusOk, 1'b1);
     run_job("same_row", 6, 30, 100, -1, -1, -1, StatusOk, 1'b1);
+    run_job("same_row_long", 6, 100, 100, -1, -1, -1, StatusOk, 1'b1);
 
     // Stops found in batch order: every update before the stop and none after
     job_table[0].desc.bounds_abort = 1'b1;
