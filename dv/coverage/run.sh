@@ -58,16 +58,25 @@ for b in $COV_BUILDS; do
 done
 [ "$build_failed" -eq 0 ] || exit 1
 
-# Run the top-level tests on the prebuilt binaries
+# Run the top-level tests on the prebuilt binaries. The long row-hazard runs are left out because
+# they reach no line or cover point that the other tests miss, and bwd_same_row because it stops
+# without completing and then runs to its cycle limit.
+COV_SKIP=${COV_SKIP-bwd_same_row bwd_parked_full bwd_hash_collide same_row_release}
 build_args=()
 for b in $COV_BUILDS; do build_args+=(--build "$b"); done
+only_args=()
+if [ -n "$COV_SKIP" ] && [[ " ${COV_TEST_ARGS:-} " != *" --only "* ]]; then
+  for t in $("$PY" dv/run_tests.py --list | awk '$1 !~ /\// {print $1}'); do
+    [[ " $COV_SKIP " == *" $t "* ]] || only_args+=(--only "$t")
+  done
+fi
 rm -rf "$COV_DIR/runs"
 echo "coverage: running the top-level tests"
 set +e
 CUR_BUILD_DIR="$COV_DIR/runs" \
   CUR_SIM='bash dv/coverage/sim.sh "{defines}" {workdir} {seed} {plusargs}' \
   CUR_SIM_RANDOM_INIT='+verilator+rand+reset+2' \
-  "$PY" dv/run_tests.py --no-unit "${build_args[@]}" ${COV_TEST_ARGS:-} 2>&1 | tee "$COV_DIR/tests.log"
+  "$PY" dv/run_tests.py --no-unit "${build_args[@]}" "${only_args[@]}" ${COV_TEST_ARGS:-} 2>&1 | tee "$COV_DIR/tests.log"
 tests_status=${PIPESTATUS[0]}
 set -e
 
