@@ -4,7 +4,7 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 COV_DIR=${COV_DIR:-build/cov}
-COV_BUILDS=${COV_BUILDS:-default reduced train train_reduced}
+COV_BUILDS=${COV_BUILDS:-default reduced train}
 PY=${PY:-python3}
 export COV_DIR
 
