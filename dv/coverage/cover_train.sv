@@ -78,35 +78,42 @@ module tb_cover_train
     if (rst_ni && row_cmd) update_cov.sample(row_desc.adagrad, row_desc.table_bf16);
   end
 
-  // Update writes
+  // Row write that crosses a 4 KB page
   c_row_write_across_4k :
   cover property (@(posedge clk_i) rst_ni && row_cmd &&
                   ({1'b0, wcmd.addr[11:0]} + 14'(wcmd.bytes)) > 14'd4096);
+  // Adagrad state write
   c_state_write :
   cover property (@(posedge clk_i) rst_ni && state_cmd);
+  // Write port stalls
   c_wr_aw_backpressure :
   cover property (@(posedge clk_i) rst_ni && wr_axi_req_o.aw_valid && !wr_axi_rsp_i.aw_ready);
   c_wr_w_backpressure :
   cover property (@(posedge clk_i) rst_ni && wr_axi_req_o.w_valid && !wr_axi_rsp_i.w_ready);
 
-  // Write errors by client
+  // Error response on a row write
   c_row_write_error :
   cover property (@(posedge clk_i) rst_ni && row_resp && wresp.err);
+  // Error response on a state write
   c_state_write_error :
   cover property (@(posedge clk_i) rst_ni && state_resp && wresp.err);
+  // Forward job ended by a pooled-row write error
   c_pooled_row_write_error :
   cover property (@(posedge clk_i) rst_ni && done_valid && done_ready &&
                   done.status == StatusWriteError);
 
-  // Backward read errors and aborts
+  // Error on a gradient read beat
   c_grad_read_error :
   cover property (@(posedge clk_i) rst_ni && upd_beat_valid && upd_beat_ready &&
                   upd_beat.slot == UpdRdGrad && upd_beat.status == StatusReadError);
+  // Error on a state read beat
   c_state_read_error :
   cover property (@(posedge clk_i) rst_ni && upd_beat_valid && upd_beat_ready &&
                   upd_beat.slot == UpdRdState && upd_beat.status == StatusReadError);
+  // Software abort of a backward job in flight
   c_backward_sw_abort :
   cover property (@(posedge clk_i) rst_ni && |(job_abort & bwd_open_q));
+  // Backward job ended by a write error
   c_backward_write_error_status :
   cover property (@(posedge clk_i) rst_ni && upd_done_valid && upd_done_ready &&
                   upd_done.status == StatusWriteError);
