@@ -243,12 +243,12 @@ counts clock cycles from the release of reset.
      - pass (34 s)
    * - ``split_credit grant``
      - ``a_grant_once``, ``a_skip_once``
-     - 16
-     - pass (412 s)
+     - 15
+     - pass (166 s)
    * - ``split_credit slots``
      - ``a_slot_owner``, ``a_slot_place``
      - 16
-     - pass (153 s)
+     - pass (99 s)
    * - ``merge_deep deep``
      - ``a_out_job``, ``a_bag_order``, ``a_line_order``, ``a_line_last``,
        ``a_bag_whole``, ``a_token_bags``
@@ -278,11 +278,13 @@ the same properties in simulation (the merge unit test reaches 20 entries).
 In the split proof a full window is reached at cycle 8 and all merge blocks at
 cycle 5, so both caps are met at their limit within the depth. A grant into a
 group that still holds an undrained chunk is first reached at cycle 13, and a
-drain while two chunks hold one group at cycle 14, so the depth of 16 of the
-``grant`` and ``slots`` tasks checks traces in which a second chunk takes a
-group and the first drains from it. In a single task the four grant
-properties had not passed cycle 15 after six processor minutes, so they are
-split into two tasks.
+drain while two chunks hold one group at cycle 14, so the ``slots`` task at
+depth 16 and the ``grant`` task at depth 15 both check traces in which a second
+chunk takes a group and the first drains from it. In a single task the four
+grant properties had not passed cycle 15 after six processor minutes, so they
+are split into two tasks. The ``grant`` task passes at depth 16 as well, but
+cycle 15 alone takes seven processor minutes (574 s in all), so it is run to
+depth 15 to keep ``formal/run.sh`` within a few minutes.
 
 In simulation, with both checkers bound, no property failed in:
 

@@ -11,7 +11,7 @@ credit: depth 9
 order: mode bmc
 order: depth 11
 grant: mode bmc
-grant: depth 16
+grant: depth 15
 slots: mode bmc
 slots: depth 16
 cover: mode cover
