@@ -39,17 +39,17 @@ Curassow-SLS interface specification.
      - An aborted backward job left a table image that depended on memory timing, because bounds errors were checked too late for a clear rule.
      - high
      - Backward errors are defined per index. Bounds are checked in batch order before the hazard table, so a bounds abort applies every update before the failing index and none after. After a read error later updates in flight may land, and the specification says so.
-     - none yet: the training variant is not built
+     - bwd_bounds_abort (images compared exactly), bwd_read_error (failing position checked, rows the batch does not name unchanged)
    * - 5
      - The hazard table stalled every later index behind one busy row. In the batch A, A, B, C, D the indices B, C and D waited about 800 cycles for A's round trip.
      - medium
      - An index whose entry is busy is parked in a shared store linked per entry, and later indices with free entries keep issuing.
-     - none yet: the training variant is not built (the hazard table is model-checked, see Ordering models)
+     - bwd_hash_collide, bwd_parked_full, bwd_inflight, hazard unit test (dv/unit/hazard), formal proof of exclusive ownership (formal/hazard_own.sby), hazard model
    * - 6
      - A backward job in mean mode needs the count n before a bag's first update, but n is known only after the bag's last index, so a long bag would hang or use a wrong n.
      - medium
      - In mean mode the index unit runs a counting pass over each bag ahead of the update pass.
-     - none yet: the training variant is not built
+     - bwd_mean_count
    * - 7
      - Combining an empty left partial with a right one freed the survivor's blocks. The bag of 16 padding indices followed by four rows at C = 16 lost its result to the next chunk.
      - medium
@@ -131,7 +131,7 @@ plan as it then stood. The last column gives the rule now in the specification.
      - high
      - SLVERR or DECERR on these writes stops new work, collects the outstanding responses and completes with status 0x07 and the bag or index. Later writes may have landed.
      - Errors, forward errors and backward errors
-     - none yet: the training variant is not built
+     - train_write_error, bwd_write_error
    * - 6
      - After a reset in mid-traffic old read data was taken for new reads. A descriptor read reused an ID still outstanding in the memory and decoded index data as a descriptor.
      - medium
@@ -139,6 +139,101 @@ plan as it then stood. The last column gives the rule now in the specification.
      - Clock and reset
      - reset_mid_traffic, reset_cpl_write, reset_desc_fetch
 
-The findings on the backward pass wait for the training variant, which is not
-built yet. The tests named above are top-level tests of ``dv/tests/cases`` unless
-a unit testbench is named.
+The tests named above are top-level tests of ``dv/tests/cases`` unless a unit
+testbench is named.
+
+Training variant review
+=======================
+
+The training variant's plan (write port, update unit with gradient buffer,
+ordered sum, rate chain and hazard table, backward reads on port 0) was reviewed
+after the first pieces were written, with the requirements, the specification
+and the module contracts only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - An error stop had no release rule for an entry that writes nothing. Under SGD, bag 0 = [A, A] with a failing gradient read leaves A's entry claimed with no write to wait for, and the parked A is never dropped, so the job hangs. A row read already issued when a state read fails could also write after the record.
+     - high
+     - No write starts after a stop, so a row read that returns late is dropped. After a stop an entry is released when every read and write it issued has been answered, and its parked positions are dropped then. Positions wait for their bag's gradient before they enter the table, so no entry ever waits on a gradient.
+     - bwd_read_error, bwd_write_error, update unit test (dv/unit/update), hazard model
+   * - 2
+     - The rate chain has a fixed latency and no stall, but its results need a state write and a row read, and the write port can stall for hundreds of cycles, so results were lost.
+     - high
+     - The chain starts an operation only with a credit in both the state write queue and the row read queue, so every result has a place.
+     - bwd_same_row, bwd_random (Adagrad under write backpressure), update unit test
+   * - 3
+     - Gradient loads issued at claim leave in claim order. At D = 1,024 (four gradient slots) a bag whose position is parked behind a later bag's position waits for a slot that only the blocked bags can free.
+     - medium
+     - Gradient loads are issued in batch order, and a position enters the table only once its bag's gradient is loaded.
+     - bwd_parked_full, bwd_random, update unit test
+   * - 4
+     - A job counted only write responses before completing, so a gradient read could return during the next job, and a slot held by an aborted bag leaked.
+     - medium
+     - A backward job completes when every read and write it issued has been answered and every gradient slot is free. The specification says so.
+     - bwd_sw_abort, bwd_read_error, bwd_reset_mid
+   * - 5
+     - Overlapping table rows (row stride below the row size) race under the hazard table, which orders by index, not by address.
+     - medium
+     - The specification states that shared bytes of rows, state words and gradient rows get unspecified values.
+     - none: a documented limit
+   * - 6
+     - Bags emitted after a read or write error could not be defined, because updates parked behind a busy row before the failing position are dropped.
+     - low
+     - The specification leaves the field unspecified after a read or write error and defines it for every other stop.
+     - bwd_read_error, bwd_write_error (field not checked), bwd_bounds_abort (checked)
+   * - 7
+     - One row context per read would misalign a row that crosses 4 KB, which is two reads.
+     - low
+     - One context per table row, however many reads it takes.
+     - update_data unit test (rows across 4 KB), bwd_random
+   * - 8
+     - The entry hash (XOR of the index bytes) maps the stride 257 to one entry, so 256 distinct rows run one at a time.
+     - low
+     - No change. Such a stride costs throughput only, and the README lists it.
+     - bwd_hash_collide (ordering under collisions)
+
+Slot group review
+=================
+
+A later change frees a reducer slot group when the gather has taken its chunk's
+last index instead of at drain, lets two chunks hold one group, and applies only
+where one port feeds each reducer. Its review found no fault in the logic and
+these gaps in the checks around it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The bounded grant proof stopped at depth 13, before a second chunk takes a group that still holds an undrained one (first reachable at step 13) or a drain meets two chunks on one base (step 14).
+     - medium
+     - Covers for both and a deeper grant task.
+     - formal/split_credit.sby
+   * - 2
+     - The bound credit checker freed a group at the gather's report in every build, so forcing early release on the build with four ports and two reducers corrupted a pooled row with no assertion firing.
+     - low
+     - The checker follows the build's release rule, and the reducer asserts that every line of a loaded slot carries that slot's window index.
+     - build_range (two_reducers), formal/split_credit.sby
+   * - 3
+     - The ordering model and its document still described one chunk per group, returned at drain, and a waiting-chunk cap of 32.
+     - low
+     - The document states the shipped rule and cap and what the model leaves out.
+     - make model
+   * - 4
+     - The specification described early release without its condition.
+     - low
+     - The Performance section and the ordering rules state it.
+     - build_range
