@@ -59,9 +59,8 @@ done
 [ "$build_failed" -eq 0 ] || exit 1
 
 # Run the top-level tests on the prebuilt binaries. The row-hazard stress runs are left out because
-# each takes over ten minutes on this build and the other tests reach every training cover point
-# without them, and bwd_same_row because it stops without completing and then runs to its cycle
-# limit.
+# each takes over ten minutes on this build and adds no line, branch or cover point to the other
+# tests, and bwd_same_row because it stops without completing and then runs to its cycle limit.
 COV_SKIP=${COV_SKIP-bwd_same_row bwd_parked_full bwd_hash_collide same_row_release}
 build_args=()
 for b in $COV_BUILDS; do build_args+=(--build "$b"); done
