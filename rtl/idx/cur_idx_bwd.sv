@@ -421,11 +421,24 @@ module cur_idx_bwd #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         issue |-> (12'(addr_q[11:4]) + 12'(beats)) <= 12'd256);
 
+    // Keep the previous request in flops. Verilator 5.052 resolves $stable of a signal declared in
+    // a generate-for block to the copy in the first block.
+    logic    ar_held_q;
+    idx_ax_t ar_prev_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ar_held_q <= 1'b0;
+        ar_prev_q <= '0;
+      end else begin
+        ar_held_q <= ar_valid_q && !ar_ready_i[s];
+        ar_prev_q <= ar_q;
+      end
+    end
+
     a_ar_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        ar_valid_q && !ar_ready_i[s] |=> ar_valid_q && $stable(
-        ar_q
-    ));
+        ar_held_q |-> ar_valid_q && (ar_q == ar_prev_q));
 `endif
   end
 
