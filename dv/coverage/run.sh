@@ -60,7 +60,8 @@ done
 
 # Run the top-level tests on the prebuilt binaries. The row-hazard stress runs are left out because
 # each takes over ten minutes on this build and adds no line, branch or cover point to the other
-# tests, and bwd_same_row because it stops without completing and then runs to its cycle limit.
+# tests. bwd_same_row is one of them: its updates of one row run one after another for over
+# 500,000 cycles.
 COV_SKIP=${COV_SKIP-bwd_same_row bwd_parked_full bwd_hash_collide same_row_release}
 build_args=()
 for b in $COV_BUILDS; do build_args+=(--build "$b"); done
