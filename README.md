@@ -2,10 +2,12 @@
 
 Curassow-SLS is an embedding-bag gather and reduction engine in SystemVerilog. It reads
 embedding rows through up to four 512-bit AXI4 read ports, reduces each bag of indices into
-one pooled row on a set of FP32 reducers, combines the reducers' chunk results in a fixed
-pairwise order, and streams the pooled rows in bag order on a 512-bit AXI4-Stream port. Every
-pooled row is bit-identical for a given job and chunk size, whatever the build, the load or
-the memory timing.
+one pooled row on a set of FP32 reducers, and combines the reducers' chunk results in a fixed
+pairwise order. Every pooled row is bit-identical for a given job and chunk size, whatever the
+build, the load or the memory timing. The inference variant (`cur_sls_infer`) streams the
+pooled rows in bag order on a 512-bit AXI4-Stream port. The training variant
+(`cur_sls_train`) writes them to memory through a 512-bit AXI4 write port and also runs
+backward jobs, which update FP32 or BF16 tables with SGD or row-wise Adagrad.
 
 ```
           APB4                                               irq[3:0]
@@ -35,8 +37,13 @@ the memory timing.
            |                   +-----------+
            |                         | pooled rows
            |                   +-----------+      +-----------+
-           |                   |   post    |----->|    out    |----> AXI4-Stream
-           |                   +-----------+      +-----------+
+           |                   |   post    |----->|    out    |----> AXI4-Stream, or
+           |                   +-----------+      +-----------+      AXI4 write (training)
+           |                                            ^
+           |  backward index positions  +-----------+   | table and state writes
+           +--------------------------->|  update   |---+
+                                        +-----------+
+                                  reads and rows via port 0 (training)
 ```
 
 ## Features
@@ -52,8 +59,15 @@ the memory timing.
   or FP16 with round to nearest even and canonical NaNs.
 - Bags cut into chunks of C = 16 to 4,096 indices, spread over the reducers with the least
   outstanding work, and combined pairwise level by level in chunk order.
+- Training variant: pooled rows written at output base + bag x output stride at any byte
+  alignment, and backward jobs that apply SGD or row-wise Adagrad to FP32 or BF16 tables in
+  batch order. A 256-entry row-hazard table with a 64-place parked store keeps updates of one
+  row in batch order while other rows proceed, and the Adagrad sum, square root and divide
+  follow the specified order of roundings.
 - Build parameters: 1, 2 or 4 read ports, 2 to 16 reducers, 8, 16 or 32 lanes, 32 to 256
-  reads in flight per port, 2 to 8 jobs in flight.
+  reads in flight per port, 2 to 8 jobs in flight. The shipped builds are the default,
+  reduced, smallest and largest builds of each variant (`syn/builds`), and seven more inference
+  builds across the range are linted, elaborated and compared with the default build.
 
 The specification is `doc/interface.rst`. The design review is `doc/design_review.rst`, the
 ordering models are described in `doc/models.rst` and the proofs in `doc/formal.rst`.
@@ -64,10 +78,11 @@ ordering models are described in `doc/models.rst` and the proofs in `doc/formal.
 make lint     # Verilator -Wall and slang on each shipped build
 make test     # unit and top-level tests against the reference model
 make elab     # latches, loops, undriven and multiply driven nets
-make formal   # bounded proofs of merge ordering and split credits
+make formal   # bounded proofs of merge ordering, split credits and hazard-table ownership
 make coverage # line, branch and cover point coverage under Verilator
 make mutants  # the one-line RTL faults of dv/mutants/mutants.tsv, each on a copy
 make synth    # synthesis of the default build at the stated clock (outside CI)
+make deep-bag # one bag of 2^24 indices through the merge unit testbench
 make model    # Murphi ordering models (outside CI)
 ```
 
@@ -80,42 +95,49 @@ step, and their versions, are listed in `tools/README.rst`.
 ## Measured results
 
 Figures from `make test` on the default build unless named otherwise. Each row names the
-test that measured it.
+test or make target that measured it.
 
 | Requirement | Target | Measured | Test |
 |---|---|---|---|
-| Target 1: FP16 rows, D = 64, bags of 1 to 160, 400-cycle memory, C = 256 | at least 90% of read-port beat slots | 99% | `target1_c256` |
-| Target 1 workload at C = 16 | at least 90% | 56% (missed) | `target_beat_slots` |
-| Target 1 workload with 64-bit indices and FP32 weights, C = 16 and 256 | at most the stated 67% bound | 51%, 59% | `target1_index64`, `target1_index64_c256` |
-| Target 2: 2,048 bags of 1 to 40 plus one of 65,536, C = 256 | at most 1.2 x (row beats / 4) + 2,000 = 131,585 cycles | 110,616 cycles | `target_long_bag` |
-| Target 2 workload at C = 16 | at most 130,240 cycles | 119,574 cycles | `target2_c16` |
+| Target 1: FP16 rows, D = 64, bags of 1 to 160, 400-cycle memory, C = 16 | at least 90% of read-port beat slots | 94% | `target_beat_slots` |
+| Target 1 workload at C = 64, 256, 1,024 and 4,096 | at least 90% | 99%, 99%, 99%, 99% | `target1_c64`, `target1_c256`, `target1_c1024`, `target1_c4096` |
+| Target 1 workload with 64-bit indices and FP32 weights, C = 16 and 256 | at least 90% of index-port beat slots | 100%, 100% | `target1_index64`, `target1_index64_c256` |
+| Target 2: 2,048 bags of 1 to 40 plus one of 65,536, C = 256 | at most 1.2 x (row beats / 4) + 2,000 = 131,585 cycles | 110,232 cycles | `target_long_bag` |
+| Target 2 workload at C = 16 | at most 130,240 cycles | 109,086 cycles | `target2_c16` |
 | Target 3: idle engine, one-row bag, D = 64, FP32 output | at most 40 cycles | 28 cycles | `target_idle_latency` |
+| Training variant, the same case to the first AW of the pooled row | no target | 32 cycles | `train_idle_latency` |
 | Round-robin over a port's reducers, one reducer with two thirds of the chunks | at least 90% | 98% (reduced build 97%) | `round_robin_ports` |
-| Line and branch coverage of the RTL, default and reduced builds | 90% each | 99.3% lines, 98.1% branches, 116 of 119 cover points | `make coverage` |
-| Clock of the default build, ASAP7 slow corner, synthesis estimate | 575 MHz (1,739 ps) | met with 12 ps of slack (2.19 million cells, 444,772 um2 with macros) | `make synth` |
+| Backward read-modify-writes in flight, distinct rows, 400-cycle memory | at least 64 | 141 | `bwd_inflight` |
+| One bag of 2^24 indices at C = 16 (2^20 chunks) through the merge unit | completes, exact | 4,719,089 cycles | `make deep-bag` (also in `dv/unit/merge`) |
+| Line and branch coverage of the RTL, default, reduced and training builds | 90% each | see below | `make coverage` |
+| Clock of the default inference build, ASAP7 slow corner, synthesis estimate | 575 MHz (1,739 ps) | met with 15 ps of slack (2.24 million cells) | `make synth` |
+| Clock of the default training build, ASAP7 slow corner, synthesis estimate | 575 MHz (1,739 ps) | met with 4 ps of slack (2.86 million cells) | `make synth SYNTH_TOP=cur_build_train_default` |
 
 ## Known issues
 
-- Target 1 at C = 16 is missed (56% against 90%). Merge now keeps up, and the oldest chunk
-  finishing late is what holds the window. At C = 256 the same workload reaches 99%.
-- The training variant (`cur_update`, the AXI4 write output and the backward pass) is not built.
-  Its ports, descriptor fields and rules are specified, and the hazard-table protocol is
-  model-checked, but no RTL or test exists yet.
 - `make pnr` (place and route of the reduced build, equivalence of the routed netlist, and the
   gate-level test started from X) has not been set up or run.
-- `make synth` meets the clock by an estimate of the layout, with 12 ps to spare on a gather
-  address path. Hold timing is not checked before layout, and `make synth` is not part of CI.
-- The formal proofs are bounded (depths 9 to 17 cycles, listed in `doc/formal.rst`). The merge
-  proofs do not reach a combine, so deep stacks and window wrap are checked only by simulation
-  with the same properties bound in.
+- `make synth` meets the clock by an estimate of the layout, with 15 ps (inference) and 4 ps
+  (training) to spare. Hold timing is not checked before layout, and `make synth` is not part
+  of CI. The two figures were measured on the tree before the last changes to the one-way
+  arbiter and the one-reducer gather, which the default builds do not instantiate, and before
+  the software-abort guard in split was committed (it was read from the working tree).
+- The formal proofs are bounded (depths 9 to 20 cycles, listed in `doc/formal.rst`).
+- Backward throughput has no target, and no test measures its rate beyond the updates in
+  flight. Updates of one row run one after another, each a full memory round trip (two with
+  Adagrad), because the written row is read again from memory.
+- The hazard table's entry is the XOR of the index bytes, so a stride such as 257 maps
+  distinct rows to one entry and serializes them. Results are unaffected.
+- After a pooled-row write error, a row whose first burst is already out still sends its
+  second burst when it crosses 4 KB. The specification lets rows after the failing bag land.
+- The write side of the testbench's memory applies data when the W beats arrive, not when the
+  response is sent, so a read that overtook a write response would still see new data. The
+  backward tests check read order against pending writes separately (`dv/tb/tb_update_flight.sv`).
+- A bag of 2^24 indices has run through the merge unit only. At the top level (C = 4,096) it
+  would take about 8.4 million cycles and hours of simulation, so it was not run.
+- Synthesis still warns that a line part-select in `cur_post` and a read in `cur_out_stream`
+  may pass the end of their arrays. The job-table and merge-stack reads no longer do.
 - An INT8 or INT4 row costs its unpack one extra cycle, because the beat that carries the scale
   and bias carries no line.
-- Synthesis warns that some job-table and merge-stack reads may pass the end of their arrays.
-  The indices in use are always in range, which the units' assertions check in simulation.
-- Under Verilator the job-table stability assertion of the register block fires although the
-  entry is unchanged, so the coverage run waives that one assertion (`dv/coverage/sim.sh`).
-  `make test` still checks it.
-- Three cover points are not hit: SLVERR seen on ports 2 and 3, and a reset while the stream
-  is valid.
 - Two mutants (m22, m25) are waived because they change only when a weighted chunk takes its
   slot, never a result. Two more (m02, m20) are proved equivalent by `dv/mutants/equiv.sh`.
