@@ -292,6 +292,7 @@ module tb_cover
 
 endmodule
 
+// The internal streams live in the shared core below the top
 bind cur_sls_infer tb_cover #(
     .Cfg(Cfg)
 ) u_cover (
@@ -305,19 +306,19 @@ bind cur_sls_infer tb_cover #(
     .axis_req_o     (axis_req_o),
     .axis_rsp_i     (axis_rsp_i),
     .job_table      (job_table),
-    .job_start_valid(job_start_valid),
-    .job_start_ready(job_start_ready),
-    .job_start      (job_start),
-    .bag_valid      (bag_valid),
-    .bag_ready      (bag_ready),
-    .bag            (bag),
-    .quad_valid     (quad_valid),
-    .quad_ready     (quad_ready),
-    .quad           (quad),
-    .rd_valid       (rd_valid),
-    .rd_ready       (rd_ready),
-    .rd             (rd),
-    .cpl_wr_valid   (cpl_wr_valid),
-    .cpl_wr_ready   (cpl_wr_ready),
-    .cpl_wr         (cpl_wr)
+    .job_start_valid(u_core.job_start_valid),
+    .job_start_ready(u_core.job_start_ready),
+    .job_start      (u_core.job_start),
+    .bag_valid      (u_core.bag_valid),
+    .bag_ready      (u_core.bag_ready),
+    .bag            (u_core.bag),
+    .quad_valid     (u_core.quad_valid),
+    .quad_ready     (u_core.quad_ready),
+    .quad           (u_core.quad),
+    .rd_valid       (u_core.rd_valid),
+    .rd_ready       (u_core.rd_ready),
+    .rd             (u_core.rd),
+    .cpl_wr_valid   (u_core.cpl_wr_valid),
+    .cpl_wr_ready   (u_core.cpl_wr_ready),
+    .cpl_wr         (u_core.cpl_wr)
 );
