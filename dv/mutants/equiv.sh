@@ -21,9 +21,9 @@ sed "0,/module $module/s//module gold_unit/" "$file" > "$work/gold.sv"
 sed -i "0,/module $module/s//module gate_unit/" "$work/gate.sv"
 
 # The package, common cells, arithmetic and the unit's other modules
-deps="rtl/cur_pkg.sv rtl/idx/cur_idx_pkg.sv $(echo rtl/common/*.sv rtl/arith/*.sv)"
+deps="rtl/cur_pkg.sv rtl/idx/cur_idx_pkg.sv rtl/update/cur_update_pkg.sv $(echo rtl/common/*.sv rtl/arith/*.sv)"
 for other in "$(dirname "$file")"/*.sv; do
-  case $other in "$file" | */cur_idx_pkg.sv) ;; *) deps="$deps $other" ;; esac
+  case $other in "$file" | */cur_idx_pkg.sv | */cur_update_pkg.sv) ;; *) deps="$deps $other" ;; esac
 done
 prepare() {
   echo "read_slang -D SYNTHESIS --top $1_unit $deps $work/$1.sv"
