@@ -448,10 +448,9 @@ module tb_update #(
 
     while (!done_valid) begin
       @(negedge clk);
+      // Stop at a hang, since the jobs after it would start from a stuck unit
       if (cycle - start > Watchdog) begin
-        $error("%s: job did not complete", name);
-        errors++;
-        return;
+        $fatal(1, "%s: job did not complete", name);
       end
     end
 
