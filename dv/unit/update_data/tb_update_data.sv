@@ -244,6 +244,27 @@ module tb_update_data;
     return {mem_byte(addr + 3), mem_byte(addr + 2), mem_byte(addr + 1), mem_byte(addr)};
   endfunction
 
+  // Compare one G line with memory, element by element within the load's dimension
+  task automatic check_gline(string port, load_c l, int line_index, logic [LineDataW-1:0] data);
+    for (int lane = 0; lane < UpdLanes; lane++) begin
+      int element;
+      element = 16 * line_index + lane;
+      if (element < l.dim && data[lane*32+:32] != mem_word(l.addr + AddrW'(4 * element))) begin
+        fail($sformatf(
+             "%s line %0d of slot %0d lane %0d: got %h, want %h",
+             port,
+             line_index,
+             l.slot,
+             lane,
+             data[lane*32+:32],
+             mem_word(
+                 l.addr + AddrW'(4 * element)
+             )
+             ));
+      end
+    end
+  endtask
+
   function automatic logic [RowDataW-1:0] mem_line(logic [AddrW-1:0] addr);
     logic [AddrW-1:0] offset;
     offset = addr - mem_base;
@@ -635,24 +656,7 @@ module tb_update_data;
         end else begin
           l = loads[sum_expect_load.pop_front()];
           line_index = sum_expect_line.pop_front();
-          for (int lane = 0; lane < UpdLanes; lane++) begin
-            int element;
-            element = 16 * line_index + lane;
-            if (element < l.dim && sum_gline_data[lane*32+:32] != mem_word(
-                    l.addr + AddrW'(4 * element)
-                )) begin
-              fail($sformatf(
-                   "sum line %0d of slot %0d lane %0d: got %h, want %h",
-                   line_index,
-                   l.slot,
-                   lane,
-                   sum_gline_data[lane*32+:32],
-                   mem_word(
-                       l.addr + AddrW'(4 * element)
-                   )
-                   ));
-            end
-          end
+          check_gline("sum", l, line_index, sum_gline_data);
           l.sum_busy--;
           sum_outstanding--;
           sum_checked++;
@@ -701,24 +705,7 @@ module tb_update_data;
         end else begin
           l = loads[row_expect_load.pop_front()];
           line_index = row_expect_line.pop_front();
-          for (int lane = 0; lane < UpdLanes; lane++) begin
-            int element;
-            element = 16 * line_index + lane;
-            if (element < l.dim && gline_data[lane*32+:32] != mem_word(
-                    l.addr + AddrW'(4 * element)
-                )) begin
-              fail($sformatf(
-                   "row G line %0d of slot %0d lane %0d: got %h, want %h",
-                   line_index,
-                   l.slot,
-                   lane,
-                   gline_data[lane*32+:32],
-                   mem_word(
-                       l.addr + AddrW'(4 * element)
-                   )
-                   ));
-            end
-          end
+          check_gline("row G", l, line_index, gline_data);
           row_lines_checked++;
         end
       end
