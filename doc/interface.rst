@@ -26,12 +26,6 @@ compute every expected output from this document. Inside the block each bag is
 cut into chunks of C indices, the chunks are reduced on several reducers at
 once, and a merge tree combines the chunk results in a fixed order.
 
-Status
-------
-
-Features that are not built yet are listed in the known-issues list of the
-README.
-
 Build parameters
 ----------------
 
@@ -211,7 +205,7 @@ byte n of a beat is the memory byte at the beat's address plus n.
 
 The memory returns the reads of one ID in order and may interleave data of
 different IDs. The block reads the beats that hold the entries it needs and may
-read a beat more than once. It may apply backpressure on R and B.
+read a beat more than once, and it may hold RREADY and BREADY low.
 
 Row read ports
 --------------
@@ -229,7 +223,9 @@ row's bytes, from its address a to a + S - 1, with S the row size in bytes (see
 Rows below). It issues one read for every 4 KB page that the row touches, and
 each read covers exactly the 64-byte lines of the page that hold bytes of the
 row. A row named twice is read twice. Padding and out-of-range indices are never
-read. The order of reads across rows is not specified.
+read. The order of reads across rows is not specified. Every port carries
+reads except in a build of three reducers and four ports, where port 3 issues
+none because each reducer takes exactly one port.
 
 Output stream
 -------------
@@ -274,13 +270,14 @@ state base + 4 x index.
 
 Every write burst has AWSIZE of 6 (64 bytes), INCR, an AWADDR that is a multiple
 of 64 and an AWLEN of at most 63, and it never crosses a 4 KB boundary. A write
-of a row that touches two 4 KB pages is two bursts. WSTRB is set on exactly the
-bytes that the write carries, and every beat of a burst has at least one strobe
-set. W beats follow the order of the AW transfers, and the block never starts a
-burst's W beats before its AW transfer. Several bursts are outstanding at once.
-The block chooses the AWIDs, no two outstanding bursts share one, and the memory
-may return B responses in any order. BREADY is high in every cycle outside
-reset.
+of a row that touches two 4 KB pages is two bursts, and once the first of them
+has been issued the second always follows, even after an error. WSTRB is set on
+exactly the bytes that the write carries, and every beat of a burst has at least
+one strobe set. W beats follow the order of the AW transfers, and the block
+never starts a burst's W beats before its AW transfer. Several bursts are
+outstanding at once. The block chooses the AWIDs, no two outstanding bursts
+share one, and the memory may return B responses in any order. BREADY is high in
+every cycle outside reset.
 
 Pooled rows of one job are written in bag order, but their responses and so
 their arrival in memory are unordered. A forward job completes after the
@@ -321,10 +318,10 @@ its interrupt status set. It is a level and falls when you clear the status.
 Clock and reset
 ===============
 
-The block has one clock domain. Every port is synchronous to the rising edge of
-``clk_i``. ``rst_ni`` asserts asynchronously, and the block synchronizes its
-release, so the logic leaves reset on the second rising edge of ``clk_i`` after
-``rst_ni`` rises.
+The block has one clock domain and one reset, so no part of it can be reset
+alone. Every port is synchronous to the rising edge of ``clk_i``. ``rst_ni``
+asserts asynchronously, and the block synchronizes its release, so the logic
+leaves reset on the second rising edge of ``clk_i`` after ``rst_ni`` rises.
 
 A reset clears every register to its reset value, so all rings are disabled and
 not halted, every pointer and interrupt status is 0 and ``irq_o`` is low. Every
@@ -479,6 +476,10 @@ The interrupt status bits are set by these events:
 
 The error registers hold the status, descriptor index, bag and position of the
 latest event that set the error bit. Only a new error or a reset changes them.
+A ring error (see Ring errors) leaves 0 in ERR_BAG and ERR_POS. When several
+events of one ring set the error bit in the same cycle, the registers keep a
+completion write error over a descriptor read error, and either of them over a
+job's error record.
 
 Rings and jobs
 ==============
@@ -531,9 +532,13 @@ Writing 1 to abort halts the ring. Enable then reads 0, halted reads 1 and the
 halted interrupt status bit is set. Every job of the ring in flight completes
 with a record as described in Errors below, the ring fetches nothing more, and
 descriptors between head and tail stay pending. Writing enable = 1 clears halted
-and resumes fetching at DESC_HEAD. To drop the pending descriptors instead, write
-DESC_TAIL with the value of DESC_HEAD. Writing abort to a ring that is already
-halted changes nothing.
+and resumes fetching at DESC_HEAD. To drop the pending descriptors instead,
+write DESC_TAIL with the value of DESC_HEAD. An abort written to a ring that is
+already halted has no effect.
+
+Every write to CTRL writes all three bits, including interrupt enable. Set
+interrupt enable in each write that should keep it, for example 0x6 to abort
+with ``irq_o`` still enabled.
 
 Descriptor
 ==========
@@ -686,8 +691,6 @@ error) and emits nothing, and the ring goes on:
   multiple of 4,
 * the offsets or indices address is not aligned to its element size, or
   weights are enabled and the weights address is not a multiple of 4.
-
-A feature that a build does not have yet is not a descriptor error.
 
 Job data in memory
 ==================
@@ -928,7 +931,7 @@ widened exactly, updated in FP32 and rounded back to nearest even.
 Here sub is add with the sign of the second operand flipped, and div and sqrt
 are correctly rounded to nearest even. The Adagrad state s of row i is the FP32
 word at state base + 4 x i. The ordered sum S uses the forward rule with
-elements in place of rows: the D squares are cut into chunks of C elements in
+elements in place of rows. The D squares are cut into chunks of C elements in
 element order, each chunk's first element is loaded and the later ones added,
 and the chunk results combine in the merge tree above.
 
@@ -1012,9 +1015,10 @@ An out-of-range index under the zero policy is not an error. The job completes
 with status 0x00, the bag's beats carry the zeroed flag and the record's zeroed
 bit is set.
 
-After a pooled-row write error the block starts no further write, collects the
-responses of the writes it has issued and completes the job. Rows of bags after
-f may have been written.
+After a pooled-row write error the block starts no further pooled row, collects
+the responses of the writes it has issued and completes the job. A row whose
+first burst was issued before the error still sends its second burst (see
+Training write port). Rows of bags after f may have been written.
 
 Backward errors
 ---------------
@@ -1042,9 +1046,10 @@ the bag of p. After a read or write error it is not specified.
   dropped, and the rows and state words that the batch names are not
   specified. Rows that the batch does not name are unchanged. If several
   accesses fail, p is the earliest of them in batch order. A row read that was
-  issued before the stop may end without its write, and no write of the job
-  starts after the stop. A gradient
-  read error belongs to the first position of its bag that updates.
+  issued before the stop may end without its write, and no row or state write
+  of the job starts after the stop, apart from the second burst of a row whose
+  first burst was already issued. A gradient read error belongs to the first
+  position of its bag that updates.
 
 Ring errors
 -----------
@@ -1087,15 +1092,19 @@ Concurrent requests
    * - Backward updates to one row
      - They apply in batch order, each on the result of the one before.
    * - Forward and backward jobs on one table
-     - A backward job starts after every earlier job has completed, and no later job starts before it completes, so every job sees the table as left by the jobs admitted before it.
+     - A backward job starts after every earlier job has finished, and no later job starts before the backward job has finished, so every job sees the table as left by the jobs admitted before it. A job has finished when its completion record can be written (see Normal operation), and the record itself may still be pending when the next job starts.
    * - Two forward jobs of the training variant, where one reads what the other writes
      - The order is free. Wait for the writer's completion record before you submit the reader.
+   * - Pooled rows that share bytes, within one job (output stride below the row size) or across jobs
+     - The order is free, and every shared byte holds the value written by one of the rows.
    * - A full completion queue
      - The ring admits no job until you advance CPL_HEAD, and the other rings go on.
    * - An abort during a job
      - See Software abort above.
    * - Abort and enable written together
      - The abort wins, and the ring halts.
+   * - Enable written in the cycle in which the ring halts on a ring error
+     - The error wins, and the ring halts.
    * - Enable written while aborted jobs are still in flight
      - Halted clears and fetching resumes. The aborted jobs still complete with their abort outcome, and jobs fetched afterwards run normally.
    * - Clearing enable during a descriptor fetch
@@ -1110,8 +1119,9 @@ Concurrent requests
 Performance
 ===========
 
-The default inference build is specified to meet these targets, and the README gives the measured figures. With FP16 rows of dimension
-64, uniform random indices, bags of 1 to 160 indices and a fixed memory latency
+The default inference build is specified to meet these targets, and the README
+gives the measured figures. With FP16 rows of dimension 64, uniform random
+indices, bags of 1 to 160 indices and a fixed memory latency
 of 400 cycles, at least 90% of the read-port beat slots carry data in steady
 state. A job of 2,048 bags of 1 to 40 indices plus one bag of 65,536 indices at
 C = 256 finishes within 1.2 x (row beats / 4) + 2,000 cycles. An idle engine
@@ -1124,18 +1134,18 @@ cycle, which is 67% of the beat slots of the workload above. The 90% figure
 therefore holds for 32-bit indices without weights, and with 64-bit indices and
 weights the index port itself carries data in at least 90% of its beat slots.
 
-At small chunk sizes the bound is the number of chunks in flight, which follows
-from Little's law (entries held = chunk rate x residence). At C = 16 in the
-workload above, each row port keeps 255 of its 256 reads in flight for 523
+At small chunk sizes the bound is the number of chunks in flight. At C = 16 in
+the workload above, each row port keeps 255 of its 256 reads in flight for 523
 cycles each (the 400-cycle memory latency plus the wait for in-order delivery),
-and the chunk window holds 252 of its 256 entries for 1,917 cycles each. These
-two resources bound the row ports to 94% of their beat slots. In builds where
+and the chunk window holds 252 of its 256 entries for 1,917 cycles each, as
+reported by ``target_beat_slots`` in ``make test``. These two resources bound
+the row ports to 94% of their beat slots. In builds where
 one port feeds each reducer, a reducer slot group is released to the next chunk
 as soon as the gather has taken the last index of the chunk that holds it. A
 later chunk of the same group then reaches the reducer behind it in issue
-order, and up to two chunks hold one group at a time. This holds in every
-build except two_reducers (P = 4, R = 2), where two ports feed each reducer and
-a group is held until the reducer drains its chunk.
+order, and up to two chunks hold one group at a time. In a build of two
+reducers and four ports, two ports feed each reducer, so a group is held until
+the reducer drains its chunk.
 
 Ordering inside the block
 =========================
