@@ -10,40 +10,42 @@ pooled rows in bag order on a 512-bit AXI4-Stream port. The training variant
 backward jobs, which update FP32 or BF16 tables with SGD or row-wise Adagrad.
 
 ```
-          APB4                                               irq[3:0]
-           |                                                    ^
-      +---------+   descriptors, completions (128-bit AXI4)     |
-      |  regs   |<------------------------------+---------------+
-      +---------+                               |
-           | jobs                               |
-      +---------+  bag lengths  +---------+     |   index quads
-      |   idx   |-------------->|  split  |-----+------------------+
-      +---------+               +---------+  fetch, grants         |
-           ^ offsets, indices        | admissions        +-------------+  AR   P x 512-bit
-           | (128-bit AXI4)          |                   |  gather[p]  |-----> AXI4 read
-           |                         |                   +-------------+          |
-           |                         |                   |    rob[p]   |<---------+ R
-           |                         |                   +-------------+
-           |                         |                          | rows in issue order
-           |                         |           +--------------+--------------+
-           |                         |           v                             v
-           |                         |    +-------------+               +-------------+
-           |                         |    | unpack[r]   |      ...      | unpack[r']  |
-           |                         |    | reduce[r]   |               | reduce[r']  |
-           |                         |    +-------------+               +-------------+
-           |                         v           | chunk partials              |
-           |                   +-----------+<----+-----------------------------+
-           |                   |   merge   |  pairwise combine, bag order
-           |                   +-----------+
-           |                         | pooled rows
-           |                   +-----------+      +-----------+
-           |                   |   post    |----->|    out    |----> AXI4-Stream, or
-           |                   +-----------+      +-----------+      AXI4 write (training)
-           |                                            ^
-           |  backward index positions  +-----------+   | table and state writes
-           +--------------------------->|  update   |---+
-                                        +-----------+
-                                  reads and rows via port 0 (training)
+   APB4 ----->+---------+-----> irq[3:0]
+              |  regs   |
+              +---------+
+  descriptor    |     ^  descriptors,
+  reads, job    |     |  completion
+  starts and    |     |  responses
+  records       v     |
+              +---------+<----> 128-bit AXI4: descriptors, completions,
+              |   idx   |       offsets, indices, weights
+              +---------+--------------------------------------+
+                |     ^                                        | index quads
+    bag lengths v     | fetches, grants                        v
+              +---------+                              +-------------+  AR   P x 512-bit
+              |  split  |                              |  gather[p]  |-----> AXI4 read
+              +---------+                              +-------------+         |
+                   | admissions                        |   rob[p]    |<--------+ R
+                   |                                   +-------------+
+                   |                                          | rows in issue order
+                   |                           +--------------+--------------+
+                   |                           v                             v
+                   |                    +-------------+               +-------------+
+                   |                    |  unpack[r]  |      ...      |  unpack[r'] |
+                   |                    |  reduce[r]  |               |  reduce[r'] |
+                   v                    +-------------+               +-------------+
+              +---------+  chunk partials      |                             |
+              |  merge  |<---------------------+-----------------------------+
+              +---------+
+                   | pooled rows in bag order
+              +---------+      +---------+
+              |  post   |----->|   out   |----> AXI4-Stream, or AXI4 write (training)
+              +---------+      +---------+
+                                    ^
+              +---------+   writes  |
+              | update  |-----------+
+              +---------+
+                   ^ backward index positions from idx, reads through rob[0] (training)
 ```
 
 ## Features
@@ -69,8 +71,8 @@ backward jobs, which update FP32 or BF16 tables with SGD or row-wise Adagrad.
   reduced, smallest and largest builds of each variant (`syn/builds`), and seven more inference
   builds across the range are linted, elaborated and compared with the default build.
 
-The specification is `doc/interface.rst`. The design review is `doc/design_review.rst`, the
-ordering models are described in `doc/models.rst` and the proofs in `doc/formal.rst`.
+The interface specification, the design review, the ordering models and the formal proofs
+are in `doc/`.
 
 ## Running the checks
 
@@ -90,7 +92,7 @@ make model    # Murphi ordering models (outside CI)
 runs lint, elab, test, formal, coverage and mutants, and ends with a line
 `N passed, N failed`. Tests listed in `dv/tests/known_issues.txt` run and report but do not
 fail CI. The tools that run each
-step, and their versions, are listed in `tools/README.rst`.
+step, and their versions, are listed in `tools/`.
 
 ## Measured results
 
