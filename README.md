@@ -119,19 +119,20 @@ test or make target that measured it.
 
 - `make pnr` (place and route of the reduced build, equivalence of the routed netlist, and the
   gate-level test started from X) has not been set up or run.
-- `make synth` meets the clock by an estimate of the layout, with 15 ps (inference) and 4 ps
-  (training) to spare. Hold timing is not checked before layout, and `make synth` is not part
-  of CI. The two figures were measured on the tree before the last changes to the one-way
-  arbiter and the one-reducer gather, which the default builds do not instantiate, and before
-  the software-abort guard in split was committed (it was read from the working tree).
-- The formal proofs are bounded (depths 9 to 20 cycles, listed in `doc/formal.rst`).
+- The clock figures of `make synth` (15 ps of slack for inference, 4 ps for training) are
+  estimates, because synthesis times the design before layout. Hold timing is checked only
+  after layout, by `make pnr`.
+- The two synthesis figures come from a run on an earlier tree. The one-way arbiter and the
+  one-reducer gather have changed since, but the default builds do not instantiate them, and
+  the run already included the software-abort guard in split.
+- The formal proofs are bounded, at 9 to 20 cycles from the release of reset, because
+  unbounded proofs of the merge unit and the hazard table did not converge within minutes.
+  The formal proofs document gives the depth of each task under Results.
 - Backward throughput has no target, and no test measures its rate beyond the updates in
   flight. Updates of one row run one after another, each a full memory round trip (two with
   Adagrad), because the written row is read again from memory.
 - The hazard table's entry is the XOR of the index bytes, so a stride such as 257 maps
   distinct rows to one entry and serializes them. Results are unaffected.
-- After a pooled-row write error, a row whose first burst is already out still sends its
-  second burst when it crosses 4 KB. The specification lets rows after the failing bag land.
 - The write side of the testbench's memory applies data when the W beats arrive, not when the
   response is sent, so a read that overtook a write response would still see new data. The
   backward tests check read order against pending writes separately (`dv/tb/tb_update_flight.sv`).
@@ -139,7 +140,8 @@ test or make target that measured it.
   would take about 8.4 million cycles and hours of simulation, so it was not run.
 - Synthesis still warns that a line part-select in `cur_post` and a read in `cur_out_stream`
   may pass the end of their arrays. The job-table and merge-stack reads no longer do.
-- An INT8 or INT4 row costs its unpack one extra cycle, because the beat that carries the scale
-  and bias carries no line.
-- Two mutants (m22, m25) are waived because they change only when a weighted chunk takes its
-  slot, never a result. Two more (m02, m20) are proved equivalent by `dv/mutants/equiv.sh`.
+- Unpacking an INT8 or INT4 row takes one cycle more than its lines need, because the beat
+  that carries the scale and bias carries no line.
+- Two mutants (m22 and m25) are waived, because they change only the cycle in which a weighted
+  chunk takes its slot and never a result or the order at a port. Two more (m02 and m20) are
+  proved equivalent to the design in every `make mutants` run.
