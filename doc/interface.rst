@@ -262,11 +262,11 @@ descriptor error emits nothing.
 Training write port
 -------------------
 
-The training variant writes a pooled row of bag b at output base + b x output
-stride, at any byte alignment, with WSTRB set on exactly the row's bytes (D x b
-bytes, b as in the output stream above). A backward job writes each updated
-table row at its own address in the table format and each Adagrad state word at
-state base + 4 x index.
+The training variant writes the pooled row of bag j at output base + j x output
+stride, at any byte alignment, with WSTRB set on exactly the row's D x b bytes
+(b is the element size given under Output stream). A backward job writes each
+updated table row at its own address in the table format and each Adagrad state
+word at state base + 4 x index.
 
 Every write burst has AWSIZE of 6 (64 bytes), INCR, an AWADDR that is a multiple
 of 64 and an AWLEN of at most 63, and it never crosses a 4 KB boundary. A write
