@@ -25,6 +25,8 @@ ST_ABORTED = 0x06
 ST_WRITE_ERROR = 0x07
 
 MAX_BAG = 1 << 24
+# Bags longer than this are pooled on arrays
+LONG_BAG = 1 << 16
 DESC_BYTES = 128
 CPL_BYTES = 16
 LINE = 64
@@ -319,12 +321,18 @@ def sum_error_ok(terms, result):
     if n < 2:
         return True
     mat = np.vstack(terms).astype(np.float64)
-    if not np.all(np.isfinite(mat)) or not np.all(np.isfinite(result)):
+    if not np.all(np.isfinite(mat)):
         return True
-    exact = mat.sum(axis=0)
+    return bound_ok(n, mat.sum(axis=0), np.abs(mat).sum(axis=0), result)
+
+
+def bound_ok(n, exact, magnitude, result):
+    """The same bound from the float64 sum and the sum of magnitudes of n finite terms."""
+    if n < 2 or not np.all(np.isfinite(result)):
+        return True
     unit = 2.0 ** -24
     gamma = (n - 1) * unit / (1 - (n - 1) * unit)
-    bound = gamma * np.abs(mat).sum(axis=0)
+    bound = gamma * magnitude
     # Subnormal results carry an absolute error of up to half an ulp of the smallest subnormal per add
     bound += (n - 1) * 2.0 ** -150
     return bool(np.all(np.abs(result.astype(np.float64) - exact) <= bound))
@@ -504,6 +512,13 @@ def evaluate(job, mem, error_ranges=(), check_bound=True):
         if end - start > MAX_BAG:
             return Result(ST_BAG_TOO_LONG, out, b, 0)
 
+        if end - start > LONG_BAG:
+            pooled = long_bag(job, mem, error_ranges, start, end, check_bound)
+            if pooled[0] != ST_OK:
+                return Result(pooled[0], out, b, pooled[1])
+            out.append(pooled[1:])
+            continue
+
         # Rows of the bag in index order, None for padding
         rows = []
         zeroed = False
@@ -544,6 +559,82 @@ def evaluate(job, mem, error_ranges=(), check_bound=True):
             pooled = f32_mul(pooled, np.full(job.dim, reciprocal(count), F32))
         out.append((pooled, zeroed))
     return Result(ST_OK, out)
+
+
+def long_bag(job, mem, error_ranges, start, end, check_bound=True):
+    """One bag of evaluate() on arrays: the same rows, adds and order, for bags of millions.
+
+    Returns (status, error position) on an error, else (ST_OK, pooled row, zeroed)."""
+    combine = f32_max if job.pool == POOL_MAX else f32_add
+    chunk = 1 << job.log2_chunk
+    n = end - start
+    first = start - job.base_pos
+    idx = np.array(job.flat[first:first + n], dtype=np.uint64)
+    pad = idx == np.uint64(job.pad_index) if job.pad_en else np.zeros(n, bool)
+    outside = ~pad & (idx >= np.uint64(job.rows))
+    live = ~pad & ~outside
+
+    # Decode each distinct row once; the last table row is the zeroed one
+    distinct, inverse = np.unique(idx[live], return_inverse=True)
+    table = np.zeros((len(distinct) + 1, job.dim), F32)
+    failed = np.zeros(len(distinct) + 1, bool)
+    for k, i in enumerate(distinct):
+        addr = job.table_base + int(i) * job.stride
+        failed[k] = _hits(addr, job.row_len, error_ranges)
+        table[k] = decode_row(job.row_fmt, mem.read(addr, job.row_len), job.dim)
+    row_id = np.full(n, len(distinct), np.int64)
+    row_id[live] = inverse
+
+    # The first failing position decides, as in the scalar loop
+    bad = failed[row_id] & live
+    if job.bounds_abort:
+        bad |= outside
+    if bad.any():
+        pos = int(np.argmax(bad))
+        return (ST_OUT_OF_RANGE if outside[pos] else ST_READ_ERROR, pos)
+
+    # Positions as [chunk number, place in chunk], padded out with empty positions
+    count = -(-n // chunk)
+    spare = count * chunk - n
+    row_id = np.concatenate([row_id, np.zeros(spare, np.int64)]).reshape(count, chunk)
+    used = np.concatenate([~pad, np.zeros(spare, bool)]).reshape(count, chunk)
+    zero = np.concatenate([outside, np.zeros(spare, bool)]).reshape(count, chunk)
+    if job.pool == POOL_WEIGHTED:
+        weight = np.concatenate([job.weights[first:first + n], np.zeros(spare, F32)]).reshape(count, chunk)
+
+    # Fold every chunk in index order at once
+    acc = np.zeros((count, job.dim), F32)
+    begun = np.zeros(count, bool)
+    exact = np.zeros(job.dim, np.float64)
+    magnitude = np.zeros(job.dim, np.float64)
+    finite = True
+    for k in range(chunk):
+        take = used[:, k]
+        if not take.any():
+            continue
+        rows = table[row_id[:, k]]
+        if job.pool == POOL_WEIGHTED:
+            # Zeroed rows are not weighted
+            rows = np.where(zero[:, k, None], rows, f32_mul(weight[:, k, None], rows))
+        joined = combine(acc, rows)
+        acc = np.where((take & begun)[:, None], joined, np.where(take[:, None], rows, acc))
+        begun |= take
+        if check_bound and job.pool != POOL_MAX:
+            terms = rows[take].astype(np.float64)
+            finite = finite and bool(np.all(np.isfinite(terms)))
+            exact += terms.sum(axis=0)
+            magnitude += np.abs(terms).sum(axis=0)
+
+    pooled = tree_combine([acc[c] if begun[c] else None for c in range(count)], combine)
+    terms = int(used.sum())
+    if pooled is None:
+        pooled = np.zeros(job.dim, F32)
+    elif check_bound and job.pool != POOL_MAX and finite and not bound_ok(terms, exact, magnitude,
+                                                                          pooled):
+        raise AssertionError("long bag: sum outside the recursive-summation bound")
+    if job.pool == POOL_MEAN and terms:
+        pooled = f32_mul(pooled, np.full(job.dim, reciprocal(terms), F32))
+    return (ST_OK, pooled, bool(outside.any()))
 
 
 def _hits(addr, length, ranges):

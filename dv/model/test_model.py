@@ -184,12 +184,53 @@ def test_errors(rng):
           and not res.bags[1][0].any() and res.zeroed, "zero policy")
 
 
+def test_long_bag(rng):
+    """The array form of a long bag against the scalar loop, bit for bit."""
+    cases = [dict(), dict(pool=m.POOL_WEIGHTED), dict(pool=m.POOL_MAX), dict(pool=m.POOL_MEAN),
+             dict(pad_index=5), dict(oob=True), dict(oob=True, pool=m.POOL_WEIGHTED),
+             dict(oob=True, abort=True), dict(error=True), dict(all_pad=True)]
+    for case in cases:
+        alloc = m.Allocator()
+        mem = m.Memory()
+        rows = 40
+        length = int(rng.integers(300, 700))
+        bag = [int(i) for i in rng.integers(0, rows, length)]
+        if case.get("oob"):
+            for p in rng.integers(0, length, 3):
+                bag[int(p)] = rows + int(p)
+        if case.get("all_pad"):
+            bag = [5] * length
+            case = dict(case, pad_index=5)
+        pool = case.get("pool", m.POOL_SUM)
+        job = m.Job(rng, alloc, bags=[[1, 2], bag, [3]], dim=5, rows=rows, pool=pool,
+                    log2_chunk=int(rng.choice([4, 6])), pad_index=case.get("pad_index"),
+                    bounds_abort=case.get("abort", False))
+        job.place(mem)
+        ranges = []
+        if case.get("error"):
+            addr = job.table_base + bag[length // 2] * job.stride
+            ranges = [(addr, addr)]
+        saved = m.LONG_BAG
+        try:
+            m.LONG_BAG = 1 << 30
+            scalar = m.evaluate(job, mem, ranges)
+            m.LONG_BAG = 64
+            arrays = m.evaluate(job, mem, ranges)
+        finally:
+            m.LONG_BAG = saved
+        same = (scalar.status, scalar.error_bag, scalar.error_pos, len(scalar.bags)) == \
+            (arrays.status, arrays.error_bag, arrays.error_pos, len(arrays.bags))
+        for (a, za), (b, zb) in zip(scalar.bags, arrays.bags):
+            same = same and za == zb and m.as_bits(a).tobytes() == m.as_bits(b).tobytes()
+        check(same, f"long bag {case}: status {scalar.status:x} and {arrays.status:x}")
+
+
 def main():
     rng = np.random.default_rng(7)
     for name, fn in [("summation order", lambda: test_order(rng)), ("error bound", lambda: test_bound(rng)),
                      ("max", test_max), ("output rounding", lambda: test_output(rng)),
                      ("dequantization", lambda: test_dequant(rng)), ("layout", lambda: test_layout(rng)),
-                     ("errors", lambda: test_errors(rng))]:
+                     ("errors", lambda: test_errors(rng)), ("long bag", lambda: test_long_bag(rng))]:
         before = failures
         fn()
         print(f"{'PASS' if failures == before else 'FAIL'} model {name}")
