@@ -85,6 +85,8 @@ def run_sim(test, build, seed, log):
     rel = os.path.relpath(workdir, ROOT)
     plusargs = [f"+mem={rel}/mem.hex", f"+prog={rel}/program.txt", f"+expect={rel}/expect.txt",
                 f"+out={rel}/out.txt", f"+max_cycles={scn.max_cycles}", f"+imgdir={rel}"]
+    if scn.progress:
+        plusargs.append(f"+progress={scn.progress}")
     training = scenario.BUILDS[build].get("training", False)
     extra = ""
     if test.get("random_init"):
@@ -103,17 +105,18 @@ def run_sim(test, build, seed, log):
         cmd = simulator_command(files, defines, plusargs, seed, rel, extra)
     except RuntimeError as exc:
         return False, str(exc), {}, workdir
-    log(f"  {test['name']} [{build}] seed {seed}: simulating")
+    timeout = test.get("timeout", SIM_TIMEOUT)
+    log(f"  {test['name']} [{build}] seed {seed}: simulating, log {rel}/sim.log")
     start = time.time()
     with open(os.path.join(workdir, "sim.log"), "w") as out:
         out.write(cmd + "\n")
         out.flush()
         try:
             proc = subprocess.run(cmd, shell=True, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=SIM_TIMEOUT)
+                                  timeout=timeout)
             code = proc.returncode
         except subprocess.TimeoutExpired:
-            return False, f"simulator timed out after {SIM_TIMEOUT} s", {}, workdir
+            return False, f"simulator timed out after {timeout} s", {}, workdir
     with open(os.path.join(workdir, "sim.log")) as f:
         text = f.read()
     metrics = {k: int(v) for k, v in re.findall(r"^METRIC (\w+) (\d+)", text, re.M)}
@@ -183,12 +186,14 @@ def main():
     parser.add_argument("--build", action="append", choices=sorted(scenario.BUILDS),
                         help="run top-level tests on this build only")
     parser.add_argument("--no-unit", action="store_true", help="skip the unit tests")
+    parser.add_argument("--outside-ci", action="store_true",
+                        help="also list and run the long tests that CI leaves out")
     parser.add_argument("--seed", type=int, help="run the top-level tests with this seed instead of their own")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("CUR_JOBS", "0")) or
                         os.cpu_count() or 2)
     args = parser.parse_args()
 
-    tests = load_cases()
+    tests = [t for t in load_cases() if args.outside_ci or not t.get("outside_ci")]
     units = sorted(glob.glob(os.path.join("dv", "unit", "*", "run.sh"), root_dir=ROOT))
     if args.list:
         for t in tests:

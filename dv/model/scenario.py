@@ -79,6 +79,7 @@ class Scenario:
         self.error_ranges = []
         self.metrics = {}
         self.max_cycles = 200000
+        self.progress = 0
         self.notes = []
         self.row_beats = 0
         self.row_beats_exact = True
@@ -413,6 +414,8 @@ def bus_error_result(job, result, ranges, beat=16):
         first = addr & ~(beat - 1)
         return any(first <= hi and lo <= first + beat - 1 for lo, hi in ranges)
 
+    if not ranges:
+        return result
     cut = None
     osz = 8 if job.offset64 else 4
     for k in range(len(job.offsets)):

@@ -19,6 +19,7 @@ module tb_top;
   logic rst_n;
   longint cycle = 0;
   longint max_cycles = 200000;
+  longint progress_cycles = 0;
 
   apb_req_t apb_req;
   apb_rsp_t apb_rsp;
@@ -327,6 +328,13 @@ module tb_top;
     end
   end
 
+  // Report progress on long runs
+  always @(posedge clk) begin
+    if (progress_cycles > 0 && cycle > 0 && cycle % progress_cycles == 0)
+      $display("TB: cycle %0d, %0d row beats, %0d output beats", cycle, row_beats,
+               sink.received);
+  end
+
   // Index-port beats per bucket from the first index-port beat
   longint first_index_beat = -1;
   int unsigned index_bucket_beats[$];
@@ -507,6 +515,7 @@ module tb_top;
     mark  = 0;
     steps = 0;
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("progress=%d", progress_cycles));
     void'($value$plusargs("imgdir=%s", image_dir));
     if ($value$plusargs("mem=%s", path)) load(path);
     if (!$value$plusargs("prog=%s", path)) fail("no test program given (+prog=)");
