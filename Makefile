@@ -15,7 +15,7 @@ include tools/tools.mk
 # Units whose mutants run in CI: those whose own tests pass
 MUTANT_UNITS ?= regs idx split gather rob reduce arith merge post out update
 
-.PHONY: all lint lint-verilator lint-slang test elab coverage formal deep-bag mutants model synth pnr print-sim clean
+.PHONY: all lint lint-verilator lint-slang test elab coverage formal deep-bag deep-bag-top mutants model synth pnr print-sim clean
 
 all: lint test elab
 
@@ -72,6 +72,10 @@ formal:
 # Merge unit run of one bag of 2^24 indices
 deep-bag:
 	BUILD=$(BUILD) bash dv/unit/merge/deep_bag.sh
+
+# Top-level run of one bag of 2^24 indices on the smallest build, outside CI
+deep-bag-top: $(PY)
+	CUR_SIM='$(SIM_CMD)' $(PY) dv/run_tests.py --outside-ci --no-unit --only deep_bag_top $(TEST_ARGS)
 
 # One-line RTL faults on copies of the tree
 mutants: $(PY)
