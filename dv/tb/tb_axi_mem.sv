@@ -71,17 +71,29 @@ module tb_axi_mem #(
     logic [IdW-1:0] id;
     logic [1:0]     resp;
     longint         due;
+    bit             with_response;
+    longint         visible;
+    int unsigned    tag;
   } bresp_t;
 
-  burst_t      reads        [     $];
-  wr_t         writes       [     $];
-  wbeat_t      wbeats       [     $];
-  bresp_t      bresps       [     $];
+  typedef struct {
+    int unsigned         tag;
+    addr_t               addr;
+    logic [DataW-1:0]    data;
+    logic [BusBytes-1:0] strb;
+  } staged_t;
+
+  burst_t      reads          [     $];
+  wr_t         writes         [     $];
+  wbeat_t      wbeats         [     $];
+  bresp_t      bresps         [     $];
+  staged_t     staged         [     $];
+  int unsigned next_write = 0;
   longint      cycle = 0;
   int unsigned next_tag = 0;
   int unsigned cur_tag = 0;
   int unsigned since_reset;
-  bit          seen         [1<<IdW];
+  bit          seen           [1<<IdW];
 
   // Beat address of an INCR burst
   function automatic addr_t beat_addr(addr_t addr, int unsigned beat);
@@ -112,8 +124,25 @@ module tb_axi_mem #(
       fail($sformatf("%s %s: address %h not aligned to the bus", Name, kind, addr));
   endfunction
 
+  // Write the staged beats of one burst, or of every burst, into memory
+  function automatic void apply_staged(int unsigned tag, bit all);
+    staged_t keep[$];
+    keep.delete();
+    foreach (staged[i]) begin
+      if (!all && staged[i].tag != tag) begin
+        keep.push_back(staged[i]);
+        continue;
+      end
+      for (int unsigned j = 0; j < BusBytes; j++) begin
+        if (staged[i].strb[j]) write_byte(staged[i].addr + j, staged[i].data[8*j+:8]);
+      end
+    end
+    staged = keep;
+  endfunction
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      apply_staged(0, 1'b1);
       reads.delete();
       writes.delete();
       wbeats.delete();
@@ -216,7 +245,7 @@ module tb_axi_mem #(
         aw_ready_o <= !gap(w_gap);
         w_ready_o  <= !gap(w_gap);
 
-        // Apply a complete write
+        // Stage a complete write until its response
         if (writes.size() != 0 && wbeats.size() > writes[0].len) begin
           bresp_t br;
           bit err;
@@ -227,23 +256,33 @@ module tb_axi_mem #(
             if (wbeats[0].last != (k == writes[0].len))
               fail($sformatf("%s W: WLAST wrong on beat %0d of %0d", Name, k, writes[0].len + 1));
             if (is_error(a, BusBytes)) err = 1'b1;
-            else begin
-              for (int unsigned j = 0; j < BusBytes; j++) begin
-                if (wbeats[0].strb[j]) write_byte(a + j, wbeats[0].data[8*j+:8]);
-              end
-            end
+            else
+              staged.push_back('{tag: next_write, addr: a, data: wbeats[0].data,
+                               strb: wbeats[0].strb});
             void'(wbeats.pop_front());
           end
-          br.id   = writes[0].id;
+          br.id = writes[0].id;
           br.resp = err ? 2'b10 : 2'b00;
-          br.due  = cycle + $urandom_range(20, 1);
+          br.due = cycle + $urandom_range(20, 1);
+          br.tag = next_write;
+          br.with_response = $urandom_range(1, 0) == 1;
+          br.visible = cycle + $urandom_range(br.due - cycle, 0);
+          next_write++;
           bresps.push_back(br);
           void'(writes.pop_front());
         end
 
-        // Write response
+        // Make staged writes visible at their cycle
+        foreach (bresps[i]) begin
+          if (!bresps[i].with_response && bresps[i].visible == cycle)
+            apply_staged(bresps[i].tag, 1'b0);
+        end
+
+        // Write response, with its data in memory
         if (!b_valid_o || b_ready_i) begin
           if (bresps.size() != 0 && bresps[0].due <= cycle && !gap(w_gap)) begin
+            if (bresps[0].with_response || bresps[0].visible > cycle)
+              apply_staged(bresps[0].tag, 1'b0);
             b_valid_o <= 1'b1;
             b_id_o <= bresps[0].id;
             b_resp_o <= bresps[0].resp;

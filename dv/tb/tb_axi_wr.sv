@@ -31,10 +31,20 @@ module tb_axi_wr #(
     logic [IdW-1:0] id;
     logic [1:0]     resp;
     longint         due;
+    bit             with_response;
+    longint         visible;
   } bresp_t;
+
+  typedef struct {
+    logic [IdW-1:0]        id;
+    addr_t                 line;
+    logic [BusBytes*8-1:0] data;
+    logic [BusBytes-1:0]   strb;
+  } staged_t;
 
   burst_t      bursts               [     $];
   bresp_t      bresps               [     $];
+  staged_t     staged               [     $];
   bit          busy                 [1<<IdW];
   longint      cycle = 0;
   int unsigned since_reset;
@@ -44,6 +54,7 @@ module tb_axi_wr #(
   longint      beat_count = 0;
   longint      b_count = 0;
   longint      err_count = 0;
+  longint      early_count = 0;
   int unsigned outstanding = 0;
   int unsigned peak_outstanding = 0;
 
@@ -77,23 +88,40 @@ module tb_axi_wr #(
     if (busy[id]) fail($sformatf("write port AW: ID %0d reused while outstanding", id));
   endfunction
 
-  // Apply one W beat to memory unless its line answers with an error, and return the response
-  function automatic logic [1:0] apply_beat(addr_t line, logic [BusBytes*8-1:0] data,
-                                            logic [BusBytes-1:0] strb);
+  // Hold one W beat until its burst becomes visible, unless its line answers with an error, and
+  // return the response
+  function automatic logic [1:0] stage_beat(logic [IdW-1:0] id, addr_t line,
+                                            logic [BusBytes*8-1:0] data, logic [BusBytes-1:0] strb);
     logic [1:0] resp;
     resp = write_resp(line);
     if (strb == '0) fail($sformatf("write port W: beat at %h has no strobe", line));
     if (resp != 2'b00) return resp;
-    for (int unsigned j = 0; j < BusBytes; j++) begin
-      if (strb[j]) write_byte(line + j, data[8*j+:8]);
-    end
-    if (!wr_touched.exists(line)) wr_touched[line] = '0;
-    wr_touched[line] |= strb;
+    staged.push_back('{id: id, line: line, data: data, strb: strb});
     return resp;
+  endfunction
+
+  // Write the staged beats of one burst, or of every burst, into memory
+  function automatic void apply_staged(logic [IdW-1:0] id, bit all);
+    staged_t keep[$];
+    keep.delete();
+    foreach (staged[i]) begin
+      if (!all && staged[i].id != id) begin
+        keep.push_back(staged[i]);
+        continue;
+      end
+      for (int unsigned j = 0; j < BusBytes; j++) begin
+        if (staged[i].strb[j]) write_byte(staged[i].line + j, staged[i].data[8*j+:8]);
+      end
+      if (!wr_touched.exists(staged[i].line)) wr_touched[staged[i].line] = '0;
+      wr_touched[staged[i].line] |= staged[i].strb;
+    end
+    staged = keep;
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      // Accepted beats reach memory, since the memory does not see the block's reset
+      apply_staged('0, 1'b1);
       bursts.delete();
       bresps.delete();
       foreach (busy[i]) busy[i] = 1'b0;
@@ -142,8 +170,12 @@ module tb_axi_wr #(
         beat_count++;
         if (bursts.size() != 0) begin
           logic [1:0] resp;
-          resp = apply_beat(bursts[0].addr + addr_t'(bursts[0].beat * BusBytes), req_i.w.data,
-                            req_i.w.strb);
+          resp = stage_beat(
+            bursts[0].id,
+            bursts[0].addr + addr_t'(bursts[0].beat * BusBytes),
+            req_i.w.data,
+            req_i.w.strb
+          );
           if (bursts[0].resp == 2'b00) bursts[0].resp = resp;
           if (req_i.w.last != (bursts[0].beat == bursts[0].len))
             fail($sformatf(
@@ -155,9 +187,14 @@ module tb_axi_wr #(
                  ));
           if (req_i.w.last || bursts[0].beat == bursts[0].len) begin
             bresp_t r;
-            r.id   = bursts[0].id;
+            r.id = bursts[0].id;
             r.resp = bursts[0].resp;
-            r.due  = cycle + $urandom_range(wr_b_max, wr_b_min);
+            r.due = cycle + $urandom_range(wr_b_max, wr_b_min);
+
+            // Make the data visible with the response, or at a random cycle before it
+            r.with_response = $urandom_range(1, 0) == 1;
+            r.visible = cycle + $urandom_range(r.due - cycle, 0);
+            if (!r.with_response) early_count++;
             if (r.resp != 2'b00) err_count++;
             bresps.push_back(r);
             void'(bursts.pop_front());
@@ -169,7 +206,13 @@ module tb_axi_wr #(
       rsp_o.aw_ready <= !gap(wr_aw_gap);
       rsp_o.w_ready  <= !gap(wr_w_gap);
 
-      // Return a due response, in any order
+      // Write bursts whose visible cycle has come
+      foreach (bresps[i]) begin
+        if (!bresps[i].with_response && bresps[i].visible == cycle)
+          apply_staged(bresps[i].id, 1'b0);
+      end
+
+      // Return a due response, in any order, with its data in memory
       if (!rsp_o.b_valid || req_i.b_ready) begin
         int unsigned due[$];
         due.delete();
@@ -177,6 +220,8 @@ module tb_axi_wr #(
         if (due.size() != 0) begin
           int unsigned k;
           k = due[$urandom_range(due.size()-1, 0)];
+          if (bresps[k].with_response || bresps[k].visible > cycle)
+            apply_staged(bresps[k].id, 1'b0);
           rsp_o.b_valid <= 1'b1;
           rsp_o.b.id    <= bresps[k].id;
           rsp_o.b.resp  <= bresps[k].resp;
@@ -186,6 +231,15 @@ module tb_axi_wr #(
         end
       end
     end
+  end
+
+  final begin
+    if (aw_count != 0)
+      $display(
+          "TB: write port: %0d bursts, %0d of them visible before their response",
+          aw_count,
+          early_count
+      );
   end
 
   // Request channels hold until accepted
