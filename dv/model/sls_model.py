@@ -119,17 +119,21 @@ class Image:
         self.lines = {}   # line address: [value bytearray, written mask, either mask, free mask]
 
     def _mark(self, addr, data, length, kind):
-        for n in range(length):
-            a = (addr + n) & ADDR_MASK
+        pos = 0
+        while pos < length:
+            a = (addr + pos) & ADDR_MASK
             line = a & ~(LINE - 1)
+            start = a - line
+            take = min(LINE - start, length - pos)
             entry = self.lines.setdefault(line, [bytearray(LINE), 0, 0, 0])
-            bit = 1 << (a - line)
+            bits = ((1 << take) - 1) << start
             if data is not None:
-                entry[0][a - line] = data[n]
+                entry[0][start:start + take] = data[pos:pos + take]
             if kind == 1:
-                entry[2] &= ~bit
-                entry[3] &= ~bit
-            entry[kind] |= bit
+                entry[2] &= ~bits
+                entry[3] &= ~bits
+            entry[kind] |= bits
+            pos += take
 
     def write(self, addr, data):
         self._mark(addr, bytes(data), len(data), 1)
@@ -154,10 +158,7 @@ class Image:
         out.lines = {k: bytearray(v) for k, v in base.lines.items()}
         for line, (value, wrote, either, _) in lines.items():
             buf = out.lines.setdefault(line, bytearray(LINE))
-            mask = wrote | either
-            for j in range(LINE):
-                if mask >> j & 1:
-                    buf[j] = value[j]
+            _apply(buf, value, wrote | either)
         return out
 
     @staticmethod
@@ -167,11 +168,19 @@ class Image:
             for line in sorted(lines):
                 value, wrote, either, free = lines[line]
                 buf = bytearray(base.lines.get(line, bytes(LINE)))
-                for j in range(LINE):
-                    if (wrote | either) >> j & 1:
-                        buf[j] = value[j]
+                _apply(buf, value, wrote | either)
                 f.write(f"{line:016x} {int.from_bytes(buf, 'little'):0128x} {wrote:016x} "
                         f"{either:016x} {free:016x}\n")
+
+
+def _apply(buf, value, mask):
+    """Copy the bytes of value that mask selects into buf."""
+    if mask == (1 << LINE) - 1:
+        buf[:] = value
+        return
+    for j in range(LINE):
+        if mask >> j & 1:
+            buf[j] = value[j]
 
 
 class Allocator:
