@@ -268,8 +268,11 @@ class Scenario:
     def doorbell(self, ring):
         self.write(ring_reg(ring, DESC_TAIL), self.rings[ring].tail)
 
-    def expect_records(self, ring, count, free=True, limit=POLL_LIMIT):
-        """Wait for count more records, compare them, then free them."""
+    def expect_records(self, ring, count, free=True, limit=POLL_LIMIT, image=True):
+        """Wait for count more records, compare them, then free them.
+
+        Once no job is pending the memory is compared with the expected image, unless image is
+        False, which leaves the comparison to a later call."""
         r = self.rings[ring]
         target = (r.cpl_tail + count) % r.cpl_size
         self.poll(ring_reg(ring, CPL_TAIL), target, limit=limit)
@@ -282,7 +285,7 @@ class Scenario:
             r.done += 1
         if free:
             self.free_records(ring)
-        if self.training and not any(x.pending for x in self.rings.values()):
+        if image and self.training and not any(x.pending for x in self.rings.values()):
             self.check_image()
 
     def free_records(self, ring):
