@@ -14,13 +14,14 @@ PAGE = 4096
 class Table:
     """A table that several jobs share: each row and state word is placed once."""
 
-    def __init__(self, s, rows, dim, table_format=bm.TABLE_FP32, stride=None, skew=0, state_skew=0):
+    def __init__(self, s, rows, dim, table_format=bm.TABLE_FP32, stride=None, skew=0, state_skew=0,
+                 align=64):
         self.rows = rows
         self.dim = dim
         self.table_format = table_format
         self.size = (2 if table_format == bm.TABLE_BF16 else 4) * dim
         self.stride = self.size if stride is None else stride
-        self.base = s.alloc.alloc(rows * self.stride + 64, 64, skew)
+        self.base = s.alloc.alloc(rows * self.stride + 64, align, skew)
         self.state_base = s.alloc.alloc(4 * rows + 64, 64, 4 * state_skew)
         self.placed = set()
         self.states = set()

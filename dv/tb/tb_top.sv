@@ -107,6 +107,55 @@ module tb_top;
     return span_open.size();
   endfunction
 
+  // Update rate: response cycles of the write bursts into each watched table
+  localparam int unsigned WrIdW = $bits(wr_req.aw.id);
+  string rate_name[$];
+  addr_t rate_first[$];
+  addr_t rate_last[$];
+  int unsigned rate_hit[$];
+  longint rate_cycle[$];
+  addr_t burst_addr[logic [WrIdW-1:0]];
+
+  function automatic void watch_rate(string name, addr_t first, addr_t last);
+    rate_name.push_back(name);
+    rate_first.push_back(first);
+    rate_last.push_back(last);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && wr_req.aw_valid && wr_rsp.aw_ready) burst_addr[wr_req.aw.id] = wr_req.aw.addr;
+    if (rst_n && wr_rsp.b_valid && wr_req.b_ready && burst_addr.exists(wr_rsp.b.id)) begin
+      foreach (rate_first[w]) begin
+        if (burst_addr[wr_rsp.b.id] >= rate_first[w] && burst_addr[wr_rsp.b.id] <= rate_last[w]) begin
+          rate_hit.push_back(w);
+          rate_cycle.push_back(cycle);
+        end
+      end
+    end
+  end
+
+  // Report each table's updates per 10^6 cycles between its 10% and 90% responses
+  function automatic void report_rates();
+    foreach (rate_name[w]) begin
+      longint times[$];
+      int unsigned lo;
+      int unsigned hi;
+      times.delete();
+      foreach (rate_hit[i]) if (rate_hit[i] == w) times.push_back(rate_cycle[i]);
+      lo = times.size() / 10;
+      hi = times.size() - 1 - times.size() / 10;
+      if (times.size() < 10 || times[hi] <= times[lo]) begin
+        fail($sformatf(
+             "rate %s: %0d write responses, too few to measure", rate_name[w], times.size()));
+        continue;
+      end
+      $display("TB: rate %s: %0d writes, responses %0d to %0d between cycles %0d and %0d",
+               rate_name[w], times.size(), lo, hi, times[lo], times[hi]);
+      $display("METRIC %s %0d", rate_name[w],
+               longint'(hi - lo) * 1000000 / (times[hi] - times[lo]));
+    end
+  endfunction
+
   // A record may only be written once every write of its job has its response, and the job
   // writes nothing after it
   always @(posedge clk) begin
@@ -185,6 +234,13 @@ module tb_top;
 
   function automatic int unsigned open_records();
     return 0;
+  endfunction
+
+  function automatic void watch_rate(string name, addr_t first, addr_t last);
+    fail("no write port in the inference variant");
+  endfunction
+
+  function automatic void report_rates();
   endfunction
 `endif
 
@@ -331,8 +387,7 @@ module tb_top;
   // Report progress on long runs
   always @(posedge clk) begin
     if (progress_cycles > 0 && cycle > 0 && cycle % progress_cycles == 0)
-      $display("TB: cycle %0d, %0d row beats, %0d output beats", cycle, row_beats,
-               sink.received);
+      $display("TB: cycle %0d, %0d row beats, %0d output beats", cycle, row_beats, sink.received);
   end
 
   // Index-port beats per bucket from the first index-port beat
@@ -661,6 +716,10 @@ module tb_top;
           void'($sscanf(line, "%s %h %h %h %h", cmd, a, b, c, d));
           cuts.push_back('{base: a, stride: b, size: c, count: d, emitted: abort_bags});
         end
+        "RATE": begin
+          void'($sscanf(line, "%s %s %h %h", cmd, path, a, b));
+          watch_rate(path, a, b);
+        end
         "ROWS": begin
           void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
           watch_rows(a, b, c);
@@ -723,6 +782,7 @@ module tb_top;
       $display("TB: %0d records checked after the responses of their writes, %0d never written",
                watched_records(), open_records());
     end
+    report_rates();
     $display("METRIC row_beats %0d", row_beats);
     $display("METRIC beat_slot_pct %0d", beat_slot_percent());
     $display("METRIC index_slot_pct %0d", index_slot_percent());
