@@ -123,7 +123,6 @@ module tb_top;
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n && wr_req.aw_valid && wr_rsp.aw_ready) burst_addr[wr_req.aw.id] = wr_req.aw.addr;
     if (rst_n && wr_rsp.b_valid && wr_req.b_ready && burst_addr.exists(wr_rsp.b.id)) begin
       foreach (rate_first[w]) begin
         if (burst_addr[wr_rsp.b.id] >= rate_first[w] && burst_addr[wr_rsp.b.id] <= rate_last[w]) begin
@@ -132,6 +131,9 @@ module tb_top;
         end
       end
     end
+
+    // Take the new burst's address after the response, since its ID may be reused in this cycle
+    if (rst_n && wr_req.aw_valid && wr_rsp.aw_ready) burst_addr[wr_req.aw.id] = wr_req.aw.addr;
   end
 
   // Report each table's updates per 10^6 cycles between its 10% and 90% responses

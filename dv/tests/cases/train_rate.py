@@ -72,12 +72,14 @@ def rate_test(cases):
             bags = [rows[k:k + BAG] for k in range(0, count, BAG)]
             job = bs.Job(s, bags, 0, table=table, optimizer=optimizer, pool=pool, log2_chunk=4)
             binding, most = bound(s.build, optimizer, table_format, dim)
-            s.metrics[name] = dict(label=f"{name} updates per 10^6 cycles, bound {most} by {binding}",
-                                   op=">=", limit=int(SHARE * most), unit="")
+            s.metrics[name] = dict(label=f"{name} bound {most} by {binding}",
+                                   op=">=", limit=int(SHARE * most), unit="updates per 10^6 cycles")
             s.cmd("RATE", name, table.base, table.base + table.rows * table.stride - 1)
 
-            # Run the jobs one at a time, so each table's writes measure its job alone
-            wait = int(3 * count * 1e6 / most) + 20 * LATENCY
+            # Run the jobs one at a time, so each table's writes measure its job alone. The wait
+            # only catches a hang, so it allows every update a full round trip of its own.
+            row_beats = math.ceil(table.size / m.LINE)
+            wait = count * (3 * LATENCY + 2 * row_beats + 200) + 20 * LATENCY
             limit += wait
             s.submit(0, [job])
             s.expect_records(0, 1, limit=wait, image=n == len(cases) - 1)
