@@ -128,6 +128,7 @@ def run_sim(test, build, seed, log):
     with open(os.path.join(workdir, "meta.json")) as f:
         meta = json.load(f)
     message = f"{elapsed:.0f} s"
+    ok = True
     for name, spec in meta["metrics"].items():
         if name not in metrics:
             return False, f"metric {name} not reported", metrics, workdir
@@ -141,9 +142,11 @@ def run_sim(test, build, seed, log):
                 return False, message + f"; {spec['label']}: {value}, expected {spec['limit']}", metrics, workdir
             continue
         message += f"; {spec['label']}: {value} {unit}, requirement {spec['op']} {spec['limit']}"
+        # Report every metric of a test, including those after a miss
         if not (value >= spec["limit"] if spec["op"] == ">=" else value <= spec["limit"]):
-            return False, message + " (missed)", metrics, workdir
-    return True, message, metrics, workdir
+            message += " (missed)"
+            ok = False
+    return ok, message, metrics, workdir
 
 
 def run_test(test, builds, log):
