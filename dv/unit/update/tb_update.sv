@@ -191,15 +191,36 @@ module tb_update #(
     end
   end
 
-  // Write port: apply each write when its data is in, answer later in any order
+  // Write port: hold each write until its response, or a random cycle before it, and answer in
+  // any order
   typedef struct {
     wresp_t resp;
     longint due;
+    int     serial;
+    bit     early;
+    longint visible;
   } pending_wr_t;
 
-  wcmd_t       cmds           [$];
-  int          data_index = 0;
-  pending_wr_t resps          [$];
+  typedef struct {
+    int         serial;
+    longint     addr;
+    logic [7:0] value;
+  } staged_byte_t;
+
+  wcmd_t        cmds             [$];
+  int           data_index = 0;
+  pending_wr_t  resps            [$];
+  staged_byte_t staged           [$];
+  int           write_serial = 0;
+
+  function automatic void apply_write(int serial);
+    staged_byte_t keep[$];
+    foreach (staged[i]) begin
+      if (staged[i].serial == serial) mem[staged[i].addr] = staged[i].value;
+      else keep.push_back(staged[i]);
+    end
+    staged = keep;
+  endfunction
 
 
   always @(posedge clk) begin
@@ -218,20 +239,39 @@ module tb_update #(
         last = first + longint'(c.bytes) - 1;
         line = (first & ~longint'(63)) + 64 * data_index;
         for (int b = 0; b < 64; b++) begin
-          if (line + b >= first && line + b <= last) mem[line+b] = wdata.data[8*b+:8];
+          if (line + b >= first && line + b <= last)
+            staged.push_back('{serial: write_serial, addr: line + b, value: wdata.data[8*b+:8]});
         end
         if (wdata.last) begin
           if (line + 63 < last) begin
             $error("write of %0d bytes ended early", c.bytes);
             errors++;
           end
-          resps.push_back('{resp: '{tag: c.tag, err: faulty(first, last, 1'b1)},
-                          due: cycle + $urandom_range(5, 80)});
+          begin
+            pending_wr_t p;
+            p.resp = '{tag: c.tag, err: faulty(first, last, 1'b1)};
+            p.due = cycle + $urandom_range(5, 80);
+            p.serial = write_serial;
+            p.early = $urandom_range(0, 1) == 1;
+            p.visible = cycle + $urandom_range(0, p.due - cycle);
+            resps.push_back(p);
+          end
+          write_serial++;
           void'(cmds.pop_front());
           data_index = 0;
         end else begin
           data_index++;
         end
+      end
+    end
+  end
+
+  // Make early writes visible at their cycle
+  always @(negedge clk) begin
+    foreach (resps[i]) begin
+      if (resps[i].early && resps[i].visible <= cycle) begin
+        apply_write(resps[i].serial);
+        resps[i].early = 1'b0;
       end
     end
   end
@@ -242,6 +282,7 @@ module tb_update #(
       int pick;
       pick = $urandom_range(0, resps.size() - 1);
       if (resps[pick].due <= cycle) begin
+        apply_write(resps[pick].serial);
         wresp_valid = 1'b1;
         wresp = resps[pick].resp;
         resps.delete(pick);
