@@ -83,6 +83,7 @@ make coverage # line, branch and cover point coverage under Verilator
 make mutants  # the one-line RTL faults of dv/mutants/mutants.tsv, each on a copy
 make synth    # synthesis of the default build at the stated clock (outside CI)
 make deep-bag # one bag of 2^24 indices through the merge unit testbench
+make deep-bag-top # one bag of 2^24 indices at C = 4,096 through the smallest build (outside CI)
 make model    # Murphi ordering models (outside CI)
 ```
 
@@ -123,16 +124,15 @@ test or make target that measured it.
   arbiter and the one-reducer gather, which the default builds do not instantiate, and before
   the software-abort guard in split was committed (it was read from the working tree).
 - The formal proofs are bounded (depths 9 to 20 cycles, listed in `doc/formal.rst`).
-- Backward throughput has no target, and no test measures its rate beyond the updates in
-  flight. Updates of one row run one after another, each a full memory round trip (two with
-  Adagrad), because the written row is read again from memory.
+- Backward throughput has no target. `bwd_rate_sgd` and `bwd_rate_adagrad` measure
+  distinct-row updates with a 400-cycle memory against their Little's law bounds, and 13 of
+  their 16 cases stay below 80% of the bound (listed in `dv/tests/known_issues.txt`). Updates
+  of one row run one after another, each a full memory round trip (two with Adagrad), because
+  the written row is read again from memory.
 - The hazard table's entry is the XOR of the index bytes, so a stride such as 257 maps
   distinct rows to one entry and serializes them. Results are unaffected.
 - After a pooled-row write error, a row whose first burst is already out still sends its
   second burst when it crosses 4 KB. The specification lets rows after the failing bag land.
-- The write side of the testbench's memory applies data when the W beats arrive, not when the
-  response is sent, so a read that overtook a write response would still see new data. The
-  backward tests check read order against pending writes separately (`dv/tb/tb_update_flight.sv`).
 - A bag of 2^24 indices has run through the merge unit only. At the top level (C = 4,096) it
   would take about 8.4 million cycles and hours of simulation, so it was not run.
 - Synthesis still warns that a line part-select in `cur_post` and a read in `cur_out_stream`
