@@ -110,6 +110,7 @@ test or make target that measured it.
 | Round-robin over a port's reducers, one reducer with two thirds of the chunks | at least 90% | 98% (reduced build 97%) | `round_robin_ports` |
 | Backward read-modify-writes in flight, distinct rows, 400-cycle memory | at least 64 | 141 | `bwd_inflight` |
 | One bag of 2^24 indices at C = 16 (2^20 chunks) through the merge unit | completes, exact | 4,719,089 cycles | `make deep-bag` (also in `dv/unit/merge`) |
+| One bag of 2^24 indices at C = 4,096 through the smallest build, fixed 100-cycle memory | completes, exact | 55,575,078 cycles (66 minutes of simulation) | `make deep-bag-top` |
 | Line and branch coverage of the RTL, default, reduced and training builds | 90% each | 99.4% lines, 98.5% branches, 144 of 144 cover points (inference 119, training 25) | `make coverage` |
 | Clock of the default inference build, ASAP7 slow corner, synthesis estimate | 575 MHz (1,739 ps) | met with 15 ps of slack (2.24 million cells) | `make synth` |
 | Clock of the default training build, ASAP7 slow corner, synthesis estimate | 575 MHz (1,739 ps) | met with 4 ps of slack (2.86 million cells) | `make synth SYNTH_TOP=cur_build_train_default` |
@@ -133,8 +134,6 @@ test or make target that measured it.
   distinct rows to one entry and serializes them. Results are unaffected.
 - After a pooled-row write error, a row whose first burst is already out still sends its
   second burst when it crosses 4 KB. The specification lets rows after the failing bag land.
-- A bag of 2^24 indices has run through the merge unit only. At the top level (C = 4,096) it
-  would take about 8.4 million cycles and hours of simulation, so it was not run.
 - Synthesis still warns that a line part-select in `cur_post` and a read in `cur_out_stream`
   may pass the end of their arrays. The job-table and merge-stack reads no longer do.
 - An INT8 or INT4 row costs its unpack one extra cycle, because the beat that carries the scale
