@@ -142,6 +142,7 @@ module tb_axi_mem #(
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      // Keep accepted writes, since the memory is not reset with the block
       apply_staged(0, 1'b1);
       reads.delete();
       writes.delete();

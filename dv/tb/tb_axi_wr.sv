@@ -120,7 +120,7 @@ module tb_axi_wr #(
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      // Accepted beats reach memory, since the memory does not see the block's reset
+      // Keep accepted beats, since the memory is not reset with the block
       apply_staged('0, 1'b1);
       bursts.delete();
       bresps.delete();
@@ -206,7 +206,7 @@ module tb_axi_wr #(
       rsp_o.aw_ready <= !gap(wr_aw_gap);
       rsp_o.w_ready  <= !gap(wr_w_gap);
 
-      // Write bursts whose visible cycle has come
+      // Apply bursts whose visible cycle has come
       foreach (bresps[i]) begin
         if (!bresps[i].with_response && bresps[i].visible == cycle)
           apply_staged(bresps[i].id, 1'b0);
