@@ -85,6 +85,7 @@ make coverage # line, branch and cover point coverage under Verilator
 make mutants  # the one-line RTL faults of dv/mutants/mutants.tsv, each on a copy
 make synth    # synthesis of the default build at the stated clock (outside CI)
 make deep-bag # one bag of 2^24 indices through the merge unit testbench
+make deep-bag-top # one bag of 2^24 indices at C = 4,096 through the smallest build (outside CI)
 make model    # Murphi ordering models (outside CI)
 ```
 
@@ -111,6 +112,7 @@ test or make target that measured it.
 | Round-robin over a port's reducers, one reducer with two thirds of the chunks | at least 90% | 98% (reduced build 97%) | `round_robin_ports` |
 | Backward read-modify-writes in flight, distinct rows, 400-cycle memory | at least 64 | 141 | `bwd_inflight` |
 | One bag of 2^24 indices at C = 16 (2^20 chunks) through the merge unit | completes, exact | 4,719,089 cycles | `make deep-bag` (also in `dv/unit/merge`) |
+| One bag of 2^24 indices at C = 4,096 through the smallest build, fixed 100-cycle memory | completes, exact | 55,575,078 cycles (66 minutes of simulation) | `make deep-bag-top` |
 | Line and branch coverage of the RTL, default, reduced and training builds | 90% each | 99.4% lines, 98.5% branches, 144 of 144 cover points (inference 119, training 25) | `make coverage` |
 | Clock of the default inference build, ASAP7 slow corner, synthesis estimate | 575 MHz (1,739 ps) | met with 15 ps of slack (2.24 million cells) | `make synth` |
 | Clock of the default training build, ASAP7 slow corner, synthesis estimate | 575 MHz (1,739 ps) | met with 4 ps of slack (2.86 million cells) | `make synth SYNTH_TOP=cur_build_train_default` |
@@ -128,16 +130,13 @@ test or make target that measured it.
 - The formal proofs are bounded, at 9 to 20 cycles from the release of reset, because
   unbounded proofs of the merge unit and the hazard table did not converge within minutes.
   The formal proofs document gives the depth of each task under Results.
-- Backward throughput has no target, and no test measures its rate beyond the updates in
-  flight. Updates of one row run one after another, each a full memory round trip (two with
-  Adagrad), because the written row is read again from memory.
+- Backward throughput has no target. `bwd_rate_sgd` and `bwd_rate_adagrad` measure
+  distinct-row updates with a 400-cycle memory against their Little's law bounds, and 13 of
+  their 16 cases stay below 80% of the bound (listed in `dv/tests/known_issues.txt`). Updates
+  of one row run one after another, each a full memory round trip (two with Adagrad), because
+  the written row is read again from memory.
 - The hazard table's entry is the XOR of the index bytes, so a stride such as 257 maps
   distinct rows to one entry and serializes them. Results are unaffected.
-- The write side of the testbench's memory applies data when the W beats arrive, not when the
-  response is sent, so a read that overtook a write response would still see new data. The
-  backward tests check read order against pending writes separately (`dv/tb/tb_update_flight.sv`).
-- A bag of 2^24 indices has run through the merge unit only. At the top level (C = 4,096) it
-  would take about 8.4 million cycles and hours of simulation, so it was not run.
 - Synthesis still warns that a line part-select in `cur_post` and a read in `cur_out_stream`
   may pass the end of their arrays. The job-table and merge-stack reads no longer do.
 - Unpacking an INT8 or INT4 row takes one cycle more than its lines need, because the beat
