@@ -2,7 +2,6 @@
 """Curassow-SLS test runner: unit tests and top-level tests against the reference model."""
 
 import argparse
-import concurrent.futures
 import glob
 import importlib.util
 import json
@@ -25,8 +24,15 @@ KNOWN_ISSUES = os.path.join(ROOT, "dv", "tests", "known_issues.txt")
 RTL_LIST = os.environ.get("CUR_RTL_LIST", os.path.join("rtl", "cur_sls_infer.f"))
 TRAIN_RTL_LIST = os.environ.get("CUR_TRAIN_RTL_LIST", os.path.join("rtl", "cur_sls_train.f"))
 TB_LIST = os.path.join("dv", "tb", "tb.f")
+TIMES = os.path.join(ROOT, "dv", "tests", "run_times.txt")
 TOP = "tb_top"
-SIM_TIMEOUT = 1800
+
+# Every simulation ends at its own cycle watchdog. The wall-clock limit only catches a
+# simulator that stops making progress, and it always counts as a failure.
+WALL_LIMIT = int(os.environ.get("CUR_WALL_LIMIT", "1800"))
+
+# Seconds assumed for a run missing from the times table, so that it starts early
+DEFAULT_SECONDS = 120
 
 
 def simulator_command(files, defines, plusargs, seed, workdir, extra=""):
@@ -34,13 +40,57 @@ def simulator_command(files, defines, plusargs, seed, workdir, extra=""):
     template = os.environ.get("CUR_SIM")
     if not template:
         raise RuntimeError("CUR_SIM is not set (simulator command template with "
-                           "{files} {top} {defines} {plusargs} {seed} {workdir}, "
+                           "{files} {top} {defines} {plusargs} {seed} {workdir} {cache}, "
                            "where {files} is one file list)")
     plus = " ".join(plusargs)
     if extra:
         plus = plus + " " + extra
     return template.format(files=files, top=TOP, defines=defines, plusargs=plus,
-                           seed=seed, workdir=workdir)
+                           seed=seed, workdir=workdir, cache=cache_dir())
+
+
+def cache_dir():
+    """Folder where the simulator keeps each build's compiled image between runs."""
+    path = os.path.relpath(os.path.join(BUILD_DIR, "cache"), ROOT)
+    os.makedirs(os.path.join(ROOT, path), exist_ok=True)
+    return path
+
+
+def load_times():
+    """Seconds of each earlier run, by test and build, to start the longest runs first."""
+    times = {}
+    if os.path.exists(TIMES):
+        with open(TIMES) as f:
+            for line in f:
+                fields = line.split()
+                if len(fields) == 3 and not line.startswith("#"):
+                    times[(fields[0], fields[1])] = float(fields[2])
+    return times
+
+
+def run_command(cmd, log_path, env=None):
+    """Run one shell command with its output in a log; return (exit code, wall s, CPU s)."""
+    start = time.time()
+    with open(log_path, "a") as out:
+        proc = subprocess.Popen(cmd, shell=True, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                env=env, start_new_session=True)
+
+        # Stop the whole process group at the safety limit
+        def stop():
+            try:
+                os.killpg(proc.pid, 9)
+            except ProcessLookupError:
+                pass
+        timer = threading.Timer(WALL_LIMIT, stop)
+        timer.start()
+        _, status, usage = os.wait4(proc.pid, 0)
+        timer.cancel()
+        proc.returncode = os.waitstatus_to_exitcode(status)
+    wall = time.time() - start
+    cpu = usage.ru_utime + usage.ru_stime
+    if wall >= WALL_LIMIT:
+        return None, wall, cpu
+    return proc.returncode, wall, cpu
 
 
 def load_cases():
@@ -75,8 +125,20 @@ def first_failure(text):
     return ""
 
 
+def build_files(build):
+    """One file list a build, at a fixed path, so that every test of the build shares its image."""
+    training = scenario.BUILDS[build].get("training", False)
+    path = os.path.join(BUILD_DIR, "files", f"{build}.f")
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    text = f"-f {TRAIN_RTL_LIST if training else RTL_LIST}\n-f {TB_LIST}\n"
+    if not os.path.exists(path) or open(path).read() != text:
+        with open(path, "w") as f:
+            f.write(text)
+    return os.path.relpath(path, ROOT)
+
+
 def run_sim(test, build, seed, log):
-    """Generate the images, simulate, and return (ok, message, metrics, workdir)."""
+    """Generate the images, simulate, and return (ok, message, workdir, wall s, CPU s)."""
     workdir = os.path.join(BUILD_DIR, f"{test['name']}.{build}")
     os.makedirs(workdir, exist_ok=True)
     scn = scenario.Scenario(seed, build)
@@ -91,43 +153,36 @@ def run_sim(test, build, seed, log):
         dut = "cur_sls_train" if training else "cur_sls_infer"
         extra = os.environ.get("CUR_SIM_RANDOM_INIT", "").format(seed=seed, dut=dut)
         if not extra:
-            return False, "CUR_SIM_RANDOM_INIT is not set", {}, workdir
-    # One file list for the design and the testbench
-    files = f"{rel}/files.f"
-    with open(os.path.join(workdir, "files.f"), "w") as f:
-        f.write(f"-f {TRAIN_RTL_LIST if training else RTL_LIST}\n-f {TB_LIST}\n")
+            return False, "CUR_SIM_RANDOM_INIT is not set", workdir, 0, 0
     defines = f"+define+CUR_CFG={scenario.BUILDS[build]['define']}"
     if training:
         defines += " +define+CUR_TRAIN"
     try:
-        cmd = simulator_command(files, defines, plusargs, seed, rel, extra)
+        cmd = simulator_command(build_files(build), defines, plusargs, seed, rel, extra)
     except RuntimeError as exc:
-        return False, str(exc), {}, workdir
+        return False, str(exc), workdir, 0, 0
     log(f"  {test['name']} [{build}] seed {seed}: simulating")
-    start = time.time()
-    with open(os.path.join(workdir, "sim.log"), "w") as out:
+    log_path = os.path.join(workdir, "sim.log")
+    with open(log_path, "w") as out:
         out.write(cmd + "\n")
-        out.flush()
-        try:
-            proc = subprocess.run(cmd, shell=True, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=SIM_TIMEOUT)
-            code = proc.returncode
-        except subprocess.TimeoutExpired:
-            return False, f"simulator timed out after {SIM_TIMEOUT} s", {}, workdir
-    with open(os.path.join(workdir, "sim.log")) as f:
+    code, wall, cpu = run_command(cmd, log_path)
+    with open(log_path) as f:
         text = f.read()
+    times = f"{wall:.0f} s, {cpu:.0f} s CPU"
+    if code is None:
+        return False, f"stopped at the wall-clock limit of {WALL_LIMIT} s before the cycle watchdog " \
+                      f"(log {rel}/sim.log)", workdir, wall, cpu
     metrics = {k: int(v) for k, v in re.findall(r"^METRIC (\w+) (\d+)", text, re.M)}
     passed = re.search(r"^TB PASS", text, re.M) is not None
-    elapsed = time.time() - start
     if code != 0 or not passed:
         detail = first_failure(text) or f"exit code {code}, no pass line"
-        return False, f"{detail} ({elapsed:.0f} s, log {rel}/sim.log)", metrics, workdir
+        return False, f"{detail} ({times}, log {rel}/sim.log)", workdir, wall, cpu
     with open(os.path.join(workdir, "meta.json")) as f:
         meta = json.load(f)
-    message = f"{elapsed:.0f} s"
+    message = times
     for name, spec in meta["metrics"].items():
         if name not in metrics:
-            return False, f"metric {name} not reported", metrics, workdir
+            return False, f"metric {name} not reported", workdir, wall, cpu
         value = metrics[name]
         unit = spec.get("unit", "cycles")
         if spec["op"] == "report":
@@ -135,45 +190,125 @@ def run_sim(test, build, seed, log):
             continue
         if spec["op"] == "==":
             if value != spec["limit"]:
-                return False, message + f"; {spec['label']}: {value}, expected {spec['limit']}", metrics, workdir
+                return False, message + f"; {spec['label']}: {value}, expected {spec['limit']}", \
+                    workdir, wall, cpu
             continue
         message += f"; {spec['label']}: {value} {unit}, requirement {spec['op']} {spec['limit']}"
         if not (value >= spec["limit"] if spec["op"] == ">=" else value <= spec["limit"]):
-            return False, message + " (missed)", metrics, workdir
-    return True, message, metrics, workdir
+            return False, message + " (missed)", workdir, wall, cpu
+    return True, message, workdir, wall, cpu
 
 
-def run_test(test, builds, log):
-    results = []
-    for build in builds:
-        ok, msg, _, workdir = run_sim(test, build, test["seed"], log)
-        results.append((build, ok, msg, workdir))
-    ok = all(r[1] for r in results)
-    msg = "; ".join(f"{b}: {m}" for b, _, m, _ in results)
-
-    # Identical output on every build
-    if ok and test.get("compare_builds") and len(results) > 1:
-        # The training variant compares the lines it changed in memory, the inference variant its stream
-        outs = []
-        image = os.path.exists(os.path.join(results[0][3], "image.txt"))
-        for _, _, _, workdir in results:
-            with open(os.path.join(workdir, "image.txt" if image else "out.txt")) as f:
-                outs.append(f.read())
-        what = "memory lines" if image else "beats"
-        if any(o != outs[0] for o in outs[1:]):
-            ok = False
-            msg += f"; {what} differ between builds"
-        else:
-            msg += f"; {outs[0].count(chr(10))} {what} identical across builds"
-    return ok, msg
+def compare_builds(results):
+    """Identical output on every build: (ok, message) over the (build, ok, message, workdir) list."""
+    # The training variant compares the lines it changed in memory, the inference variant its stream
+    outs = []
+    image = os.path.exists(os.path.join(results[0][3], "image.txt"))
+    for _, _, _, workdir in results:
+        with open(os.path.join(workdir, "image.txt" if image else "out.txt")) as f:
+            outs.append(f.read())
+    what = "memory lines" if image else "beats"
+    if any(o != outs[0] for o in outs[1:]):
+        return False, f"{what} differ between builds"
+    return True, f"{outs[0].count(chr(10))} {what} identical across builds"
 
 
 def run_unit(script, log):
+    """Run one unit test script; return (ok, message, wall s, CPU s)."""
     log(f"  {script}: running")
-    proc = subprocess.run(["bash", script], cwd=ROOT, stdout=subprocess.PIPE,
-                          stderr=subprocess.STDOUT, text=True)
-    tail = proc.stdout.strip().splitlines()[-1:] or ["no output"]
-    return proc.returncode == 0, tail[0]
+    log_path = os.path.join(BUILD_DIR, "unit", script.split(os.sep)[-2] + ".log")
+    os.makedirs(os.path.dirname(log_path), exist_ok=True)
+    open(log_path, "w").close()
+    env = dict(os.environ, CUR_SIM_CACHE=cache_dir(), CUR_WALL_LIMIT=str(WALL_LIMIT))
+    code, wall, cpu = run_command(f"bash {script}", log_path, env)
+    with open(log_path) as f:
+        tail = (f.read().strip().splitlines() or ["no output"])[-1]
+    if code is None:
+        return False, f"stopped at the wall-clock limit of {WALL_LIMIT} s", wall, cpu
+    return code == 0, f"{tail} ({wall:.0f} s, {cpu:.0f} s CPU)", wall, cpu
+
+
+class Scheduler:
+    """Longest first on a fixed number of workers, each compiled image built once.
+
+    The runs of one group (a build, with the same simulator options) wait until the shortest of
+    them has run alone and left its image in the cache. That first run is ranked by the longest
+    run of its group.
+    """
+
+    def __init__(self, jobs):
+        self.jobs = jobs
+        self.cond = threading.Condition()
+        self.pending = []
+        self.running = 0
+        self.warm = set()
+        self.warming = set()
+        self.crashed = []
+
+    def add(self, name, cost, group, action):
+        self.pending.append(dict(name=name, cost=cost, group=group, action=action))
+
+    def _next(self):
+        best, best_key = None, None
+        groups = {}
+        for item in self.pending:
+            if item["group"] is not None:
+                groups.setdefault(item["group"], []).append(item)
+        for item in self.pending:
+            group = item["group"]
+            if group is None or group in self.warm:
+                key = item["cost"]
+            elif group in self.warming:
+                continue
+            else:
+                members = groups[group]
+                if item is not min(members, key=lambda x: x["cost"]):
+                    continue
+                key = max(x["cost"] for x in members)
+            if best is None or key > best_key:
+                best, best_key = item, key
+        return best
+
+    def _work(self, item):
+        try:
+            item["action"]()
+        except Exception as exc:  # a crash in the runner is a failure of the item
+            self.crashed.append((item["name"], f"{type(exc).__name__}: {exc}"))
+        finally:
+            with self.cond:
+                self.running -= 1
+                if item["group"] is not None:
+                    self.warm.add(item["group"])
+                    self.warming.discard(item["group"])
+                self.cond.notify_all()
+
+    def run(self):
+        threads = []
+        with self.cond:
+            while self.pending or self.running:
+                item = self._next() if self.running < self.jobs else None
+                if item is None:
+                    self.cond.wait()
+                    continue
+                self.pending.remove(item)
+                self.running += 1
+                if item["group"] is not None and item["group"] not in self.warm:
+                    self.warming.add(item["group"])
+                thread = threading.Thread(target=self._work, args=(item,))
+                thread.start()
+                threads.append(thread)
+        for thread in threads:
+            thread.join()
+
+
+def default_jobs():
+    """One simulation per core that this process may run on."""
+    if os.environ.get("CUR_JOBS"):
+        return int(os.environ["CUR_JOBS"])
+    try:
+        return max(1, len(os.sched_getaffinity(0)))
+    except AttributeError:
+        return os.cpu_count() or 2
 
 
 def main():
@@ -184,8 +319,10 @@ def main():
                         help="run top-level tests on this build only")
     parser.add_argument("--no-unit", action="store_true", help="skip the unit tests")
     parser.add_argument("--seed", type=int, help="run the top-level tests with this seed instead of their own")
-    parser.add_argument("--jobs", type=int, default=int(os.environ.get("CUR_JOBS", "0")) or
-                        os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=default_jobs(),
+                        help="simulations at a time (default: the cores this process may use)")
+    parser.add_argument("--write-times", metavar="FILE",
+                        help="write the wall time of every run to FILE, in the form of the times table")
     args = parser.parse_args()
 
     tests = load_cases()
@@ -207,6 +344,7 @@ def main():
     if args.no_unit:
         units = []
     known = load_known_issues()
+    times = load_times()
     lock = threading.Lock()
 
     def log(msg):
@@ -224,32 +362,92 @@ def main():
     os.makedirs(BUILD_DIR, exist_ok=True)
 
     results = []
+    measured = []
+    scheduler = Scheduler(args.jobs)
+
+    def report(name, ok, msg):
+        with lock:
+            results.append((name, ok, msg))
+        log(f"{'PASS' if ok else 'FAIL'} {name}: {msg}")
 
     # Reference model against SoftFloat and a scalar float32 loop
-    if not args.only or "model_selfcheck" in args.only:
+    def model_selfcheck():
         log("  model_selfcheck: running")
-        proc = subprocess.run([sys.executable, os.path.join(ROOT, "dv", "model", "test_model.py")],
-                              cwd=os.path.join(ROOT, "dv", "model"), stdout=subprocess.PIPE,
-                              stderr=subprocess.STDOUT, text=True)
-        tail = (proc.stdout.strip().splitlines() or ["no output"])[-1]
-        results.append(("model_selfcheck", proc.returncode == 0, tail))
-        log(f"{'PASS' if proc.returncode == 0 else 'FAIL'} model_selfcheck: {tail}")
+        log_path = os.path.join(BUILD_DIR, "model_selfcheck.log")
+        open(log_path, "w").close()
+        code, wall, cpu = run_command(f"cd dv/model && {shlex.quote(sys.executable)} test_model.py",
+                                      log_path)
+        with open(log_path) as f:
+            tail = (f.read().strip().splitlines() or ["no output"])[-1]
+        measured.append(("model_selfcheck", "-", wall, cpu))
+        report("model_selfcheck", code == 0, f"{tail} ({wall:.0f} s, {cpu:.0f} s CPU)")
+
+    if not args.only or "model_selfcheck" in args.only:
+        scheduler.add("model_selfcheck", times.get(("model_selfcheck", "-"), DEFAULT_SECONDS), None,
+                      model_selfcheck)
 
     for u in units:
-        ok, msg = run_unit(u, log)
-        results.append((u, ok, msg))
-        log(f"{'PASS' if ok else 'FAIL'} {u}: {msg}")
+        def unit(u=u):
+            ok, msg, wall, cpu = run_unit(u, log)
+            measured.append((u, "-", wall, cpu))
+            report(u, ok, msg)
+        scheduler.add(u, times.get((u, "-"), DEFAULT_SECONDS), None, unit)
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_test, t, b, log): t for t, b in jobs}
-        for fut in concurrent.futures.as_completed(futures):
-            t = futures[fut]
+    # One item per test and build; the last build of a test to finish reports the test
+    for t, builds in jobs:
+        state = dict(left=len(builds), results={})
+
+        def one(t=t, build=None, builds=builds, state=state):
             try:
-                ok, msg = fut.result()
+                ok, msg, workdir, wall, cpu = run_sim(t, build, t["seed"], log)
+                measured.append((t["name"], build, wall, cpu))
             except Exception as exc:  # a crash in generation is a failure
-                ok, msg = False, f"{type(exc).__name__}: {exc}"
-            results.append((t["name"], ok, msg))
-            log(f"{'PASS' if ok else 'FAIL'} {t['name']}: {msg}")
+                ok, msg, workdir = False, f"{type(exc).__name__}: {exc}", None
+            with lock:
+                state["results"][build] = (build, ok, msg, workdir)
+                state["left"] -= 1
+                last = state["left"] == 0
+            if not last:
+                return
+            ordered = [state["results"][b] for b in builds]
+            ok = all(r[1] for r in ordered)
+            msg = "; ".join(f"{b}: {m}" for b, _, m, _ in ordered)
+            if ok and t.get("compare_builds") and len(ordered) > 1:
+                same, note = compare_builds(ordered)
+                ok = same
+                msg += f"; {note}"
+            report(t["name"], ok, msg)
+
+        group_extra = "random_init" if t.get("random_init") else ""
+        for build in builds:
+            cost = times.get((t["name"], build), DEFAULT_SECONDS)
+            scheduler.add(t["name"], cost, (build, group_extra),
+                          lambda build=build, one=one: one(build=build))
+
+    start = time.time()
+    scheduler.run()
+    wall = time.time() - start
+
+    # Count a run that crashed the runner, and a test that never reported, as failures
+    for name, msg in scheduler.crashed:
+        report(name, False, msg)
+    reported = {n for n, _, _ in results}
+    for name in [t["name"] for t, _ in jobs] + units:
+        if name not in reported:
+            report(name, False, "no result")
+
+    # Times table, longest first
+    measured.sort(key=lambda x: -x[2])
+    cpu_total = sum(x[3] for x in measured)
+    if args.write_times:
+        with open(args.write_times, "w") as f:
+            f.write("# Wall seconds of each run of the test stage, written by dv/run_tests.py --write-times.\n"
+                    "# The runner starts the longest runs first. Columns: test, build, seconds.\n")
+            for name, build, seconds, _ in sorted(measured, key=lambda x: (x[0], x[1])):
+                f.write(f"{name} {build} {seconds:.0f}\n")
+    log(f"{len(measured)} runs in {wall:.0f} s, {cpu_total:.0f} s of CPU; longest:")
+    for name, build, seconds, cpu in measured[:10]:
+        log(f"  {seconds:6.0f} s {cpu:6.0f} s CPU  {name} {build}")
 
     passed = sum(1 for _, ok, _ in results if ok)
     failed = [(n, m) for n, ok, m in results if not ok and n not in known]

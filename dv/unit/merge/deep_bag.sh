@@ -9,6 +9,11 @@ if [ -z "$SIM_CMD" ]; then
   exit 1
 fi
 
+# Keep compiled images between runs, and stop a hung simulator at a generous limit
+CACHE=${CUR_SIM_CACHE:-build/dv/cache}
+LIMIT=${CUR_WALL_LIMIT:-1800}
+mkdir -p "$CACHE"
+
 # Simulate 2^20 chunks of 16 indices each
 out=${BUILD:-build}/deep_bag
 mkdir -p "$out"
@@ -18,9 +23,10 @@ cmd=${cmd//\{top\}/tb_merge}
 cmd=${cmd//\{defines\}/}
 cmd=${cmd//\{plusargs\}/+full=20}
 cmd=${cmd//\{seed\}/5}
+cmd=${cmd//\{cache\}/$CACHE}
 echo "deep bag: 2^20 chunks of 16 indices, log $log"
 start=$(date +%s)
-$cmd >"$log" 2>&1
+timeout "$LIMIT" $cmd >"$log" 2>&1
 status=$?
 seconds=$(($(date +%s) - start))
 

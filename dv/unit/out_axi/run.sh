@@ -10,6 +10,11 @@ if [ -z "$SIM_CMD" ]; then
   exit 1
 fi
 
+# Keep compiled images between runs, and stop a hung simulator at a generous limit
+CACHE=${CUR_SIM_CACHE:-build/dv/cache}
+LIMIT=${CUR_WALL_LIMIT:-1800}
+mkdir -p "$CACHE"
+
 failed=0
 for seed in 1 2 3; do
   log=$(mktemp)
@@ -18,8 +23,9 @@ for seed in 1 2 3; do
   cmd=${cmd//\{defines\}/}
   cmd=${cmd//\{plusargs\}/+rounds=40}
   cmd=${cmd//\{seed\}/$seed}
+  cmd=${cmd//\{cache\}/$CACHE}
   echo "out_axi: seed $seed"
-  if timeout 300 $cmd >"$log" 2>&1 && grep -q "^PASS" "$log"; then
+  if timeout "$LIMIT" $cmd >"$log" 2>&1 && grep -q "^PASS" "$log"; then
     grep -E "^random|^rate|^PASS" "$log"
   else
     grep -vE "^ +Time:" "$log" | tail -20

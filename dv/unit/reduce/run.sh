@@ -14,6 +14,11 @@ if [ -z "$SIM" ]; then
   exit 1
 fi
 
+# Keep compiled images between runs, and stop a hung simulator at a generous limit
+CACHE=${CUR_SIM_CACHE:-build/dv/cache}
+LIMIT=${CUR_WALL_LIMIT:-1800}
+mkdir -p "$CACHE"
+
 # Python environment for the vector generator
 if ! "$PY" -c "import softfloatpy, numpy" >/dev/null 2>&1; then
   echo "reduce: installing softfloatpy and numpy into build/venv"
@@ -38,9 +43,10 @@ run() {
   cmd=${cmd//\{defines\}/-G Lanes=$lanes}
   cmd=${cmd//\{plusargs\}/+vectors=$OUT/fp_vectors.txt +seed=$seed}
   cmd=${cmd//\{seed\}/$seed}
+  cmd=${cmd//\{cache\}/$CACHE}
   cmd=${cmd//\{workdir\}/$OUT}
   echo "reduce: $top, $lanes lanes, seed $seed"
-  if timeout 120 $cmd >"$log" 2>&1 && grep -q ": PASS$" "$log"; then
+  if timeout "$LIMIT" $cmd >"$log" 2>&1 && grep -q ": PASS$" "$log"; then
     grep -E "^(fp|steady|full rate|interlock|max|mixed|reset|after|rate)" "$log" | sed 's/^/  /'
   else
     grep -vE "^ +Time:" "$log" | tail -20

@@ -10,6 +10,11 @@ if [ -z "$SIM_CMD" ]; then
   exit 1
 fi
 
+# Keep compiled images between runs, and stop a hung simulator at a generous limit
+CACHE=${CUR_SIM_CACHE:-build/dv/cache}
+LIMIT=${CUR_WALL_LIMIT:-1800}
+mkdir -p "$CACHE"
+
 failed=0
 run() {
   local seed=$1 plusargs=$2 log cmd
@@ -19,8 +24,9 @@ run() {
   cmd=${cmd//\{defines\}/}
   cmd=${cmd//\{plusargs\}/$plusargs}
   cmd=${cmd//\{seed\}/$seed}
+  cmd=${cmd//\{cache\}/$CACHE}
   echo "regs_train: seed $seed $plusargs"
-  if timeout 300 $cmd >"$log" 2>&1 && grep -q "^PASS" "$log"; then
+  if timeout "$LIMIT" $cmd >"$log" 2>&1 && grep -q "^PASS" "$log"; then
     grep -E "^[0-9]+ records|^PASS" "$log"
   else
     grep -vE "^ +Time:" "$log" | tail -20

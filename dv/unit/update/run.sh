@@ -10,6 +10,11 @@ if [ -z "$SIM_CMD" ]; then
   exit 1
 fi
 
+# Keep compiled images between runs, and stop a hung simulator at a generous limit
+CACHE=${CUR_SIM_CACHE:-build/dv/cache}
+LIMIT=${CUR_WALL_LIMIT:-1800}
+mkdir -p "$CACHE"
+
 failed=0
 run() {
   local seed=$1 log cmd
@@ -20,8 +25,9 @@ run() {
   cmd=${cmd//\{defines\}/$*}
   cmd=${cmd//\{plusargs\}/}
   cmd=${cmd//\{seed\}/$seed}
+  cmd=${cmd//\{cache\}/$CACHE}
   echo "update: seed $seed $*"
-  if timeout 600 $cmd >"$log" 2>&1 && grep -q "^PASS" "$log"; then
+  if timeout "$LIMIT" $cmd >"$log" 2>&1 && grep -q "^PASS" "$log"; then
     grep -E "^\[|^PASS" "$log"
   else
     grep -vE "^ +Time:" "$log" | tail -20

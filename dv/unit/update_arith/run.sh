@@ -14,6 +14,11 @@ if [ -z "$SIM" ]; then
   exit 1
 fi
 
+# Keep compiled images between runs, and stop a hung simulator at a generous limit
+CACHE=${CUR_SIM_CACHE:-build/dv/cache}
+LIMIT=${CUR_WALL_LIMIT:-1800}
+mkdir -p "$CACHE"
+
 # Python environment for the vector generator
 if ! "$PY" -c "import softfloatpy" >/dev/null 2>&1; then
   echo "update_arith: installing the Python environment"
@@ -32,9 +37,10 @@ run() {
   cmd=${cmd//\{defines\}/}
   cmd=${cmd//\{plusargs\}/+vectors=$vectors}
   cmd=${cmd//\{seed\}/$seed}
+  cmd=${cmd//\{cache\}/$CACHE}
   cmd=${cmd//\{workdir\}/$OUT}
   echo "update_arith: $top, seed $seed"
-  if timeout 150 $cmd >"$log" 2>&1 && grep -q ": PASS$" "$log"; then
+  if timeout "$LIMIT" $cmd >"$log" 2>&1 && grep -q ": PASS$" "$log"; then
     grep -E "^(div|sqrt|rate|sum)" "$log" | grep -vE "PASS|batch" | sed 's/^/  /'
   else
     grep -vE "^ +Time:" "$log" | tail -20

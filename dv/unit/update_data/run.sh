@@ -14,6 +14,11 @@ if [ -z "$SIM" ]; then
   exit 1
 fi
 
+# Keep compiled images between runs, and stop a hung simulator at a generous limit
+CACHE=${CUR_SIM_CACHE:-build/dv/cache}
+LIMIT=${CUR_WALL_LIMIT:-1800}
+mkdir -p "$CACHE"
+
 # Python environment for the model, with the versions that the Makefile pins
 if ! "$PY" -c "import numpy, ml_dtypes" >/dev/null 2>&1; then
   PKGS=$(sed -n 's/^PY_PKGS *:= *//p' Makefile)
@@ -42,8 +47,9 @@ run() {
   cmd=${cmd//\{defines\}/}
   cmd=${cmd//\{plusargs\}/+dir=$dir $plusargs}
   cmd=${cmd//\{seed\}/$seed}
+  cmd=${cmd//\{cache\}/$CACHE}
   cmd=${cmd//\{workdir\}/$dir}
-  if timeout 120 $cmd >"$log" 2>&1 && grep -q "^PASS$" "$log"; then
+  if timeout "$LIMIT" $cmd >"$log" 2>&1 && grep -q "^PASS$" "$log"; then
     grep -E "^(scenario|rate|G lines|loads)" "$log" | sed 's/^/  /'
   else
     grep -vE "^ +Time:" "$log" | tail -20

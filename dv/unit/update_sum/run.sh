@@ -14,6 +14,11 @@ if [ -z "$SIM" ]; then
   exit 1
 fi
 
+# Keep compiled images between runs, and stop a hung simulator at a generous limit
+CACHE=${CUR_SIM_CACHE:-build/dv/cache}
+LIMIT=${CUR_WALL_LIMIT:-1800}
+mkdir -p "$CACHE"
+
 # Check the Python environment of the vector generator
 if ! "$PY" -c "import softfloatpy" >/dev/null 2>&1; then
   echo "update_sum: installing the Python environment"
@@ -40,9 +45,10 @@ for seed in 3 4; do
   cmd=${cmd//\{defines\}/}
   cmd=${cmd//\{plusargs\}/+vectors=$OUT/v$seed}
   cmd=${cmd//\{seed\}/$seed}
+  cmd=${cmd//\{cache\}/$CACHE}
   cmd=${cmd//\{workdir\}/$OUT}
   echo "update_sum: replay, seed $seed"
-  if timeout 300 $cmd >"$log" 2>&1 && grep -q "^sum: PASS$" "$log"; then
+  if timeout "$LIMIT" $cmd >"$log" 2>&1 && grep -q "^sum: PASS$" "$log"; then
     grep -E "^sum(_bound)?: [0-9]+ (cycles|requests)" "$log" | sed 's/^/  /'
   else
     grep -vE "^ +Time:" "$log" | tail -20
