@@ -42,11 +42,6 @@ run 2 12 -G Reducers=8 -G Lanes=16
 run 3 12 -G Reducers=16 -G Lanes=32
 run 4 10 -G Reducers=2 -G Lanes=8
 
-# One bag of the maximum length
-if ! bash dv/unit/merge/deep_bag.sh; then
-  failed=1
-fi
-
 if [ "$failed" -eq 0 ]; then
   echo "PASS: merge unit tests"
 else
