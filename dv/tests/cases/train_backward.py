@@ -27,7 +27,11 @@ def same_row_bags(rng, row, count, lo, hi):
 # Update order on one row
 
 def bwd_same_row(s):
+    # Keep memory out of order but short, because every update of the row waits a full round
+    # trip and the order, not the latency, is the point
     busy_memory(s)
+    s.memory_timing(20, 150, ar_gap=20, r_gap=10, w_gap=20)
+    s.write_timing(aw_gap=40, w_gap=40, b_min=20, b_max=150)
     jobs = []
     limit = 0
     for opt, fmt in COMBOS:
@@ -37,10 +41,10 @@ def bwd_same_row(s):
             jobs.append(bs.Job(s, bags, 0, table=table, optimizer=opt, pool=pool, log2_chunk=chunk))
 
             # Budget the wait by update, because every update of the row waits for the write
-            # response of the one before. An SGD update takes at most one 600-cycle read and one
-            # 600-cycle write response, Adagrad adds the state read, and 200 cycles cover the gaps.
+            # response of the one before. An SGD update takes at most one 150-cycle read and one
+            # 150-cycle write response, Adagrad adds the state read, and 200 cycles cover the gaps.
             updates = sum(len(bag) for bag in bags)
-            limit += updates * (2000 if opt == bm.OPT_ADAGRAD else 1400)
+            limit += updates * (650 if opt == bm.OPT_ADAGRAD else 500)
     run_backward(s, jobs, limit=limit)
     s.max_cycles = limit + 100000
 
@@ -65,17 +69,18 @@ def bwd_hash_collide(s):
 
 
 def bwd_parked_full(s):
-    # Slow write responses keep row 9's entry busy while 200 of its updates queue behind it
+    # Slow write responses keep row 9's entry busy while 100 of its updates queue behind it,
+    # which is more than the 64 places of the parked store
     s.memory_timing(100, 300, 0, 0, 0)
     s.write_timing(aw_gap=0, w_gap=0, b_min=300, b_max=600)
     table = bs.Table(s, rows=4096, dim=16)
     table.watch(s)
-    hot = [9] * 200
+    hot = [9] * 100
     tail = [int(x) for x in s.rng.choice(range(10, 4096), 300, replace=False)]
     mixed = []
-    for k in range(100):
+    for k in range(50):
         mixed += [9, tail[k]]
-    bags = [hot[:100], hot[100:], tail[100:], mixed]
+    bags = [hot[:50], hot[50:], tail[100:], mixed]
     sgd = bs.Job(s, bags, 0, table=table, optimizer=bm.OPT_SGD)
     ada = bs.Job(s, [[9] * 80, tail[:150]], 0, table=table, optimizer=bm.OPT_ADAGRAD)
     run_backward(s, [sgd, ada])
@@ -347,7 +352,10 @@ def bwd_reset_mid(s):
 # Builds, hazard release timing and updates in flight
 
 def bwd_compare_builds(s):
+    # Keep memory out of order but short, because repeated rows wait a round trip per update
     busy_memory(s)
+    s.memory_timing(20, 200, ar_gap=20, r_gap=10, w_gap=20)
+    s.write_timing(aw_gap=40, w_gap=40, b_min=20, b_max=200)
     jobs = []
     for k, (opt, fmt) in enumerate(COMBOS):
         rows = 150
