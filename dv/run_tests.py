@@ -68,20 +68,14 @@ def load_times():
     return times
 
 
-def run_command(cmd, log_path, env=None):
+def run_command(cmd, log_path, env=None, cwd=ROOT):
     """Run one shell command with its output in a log; return (exit code, wall s, CPU s)."""
     start = time.time()
     with open(log_path, "a") as out:
-        proc = subprocess.Popen(cmd, shell=True, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                env=env, start_new_session=True)
-
-        # Stop the whole process group at the safety limit
-        def stop():
-            try:
-                os.killpg(proc.pid, 9)
-            except ProcessLookupError:
-                pass
-        timer = threading.Timer(WALL_LIMIT, stop)
+        # Stay in the runner's process group, so that a stop of the runner stops every run
+        proc = subprocess.Popen(f"exec {cmd}", shell=True, cwd=cwd, stdout=out,
+                                stderr=subprocess.STDOUT, env=env)
+        timer = threading.Timer(WALL_LIMIT, proc.kill)
         timer.start()
         _, status, usage = os.wait4(proc.pid, 0)
         timer.cancel()
@@ -375,8 +369,8 @@ def main():
         log("  model_selfcheck: running")
         log_path = os.path.join(BUILD_DIR, "model_selfcheck.log")
         open(log_path, "w").close()
-        code, wall, cpu = run_command(f"cd dv/model && {shlex.quote(sys.executable)} test_model.py",
-                                      log_path)
+        code, wall, cpu = run_command(f"{shlex.quote(sys.executable)} test_model.py", log_path,
+                                      cwd=os.path.join(ROOT, "dv", "model"))
         with open(log_path) as f:
             tail = (f.read().strip().splitlines() or ["no output"])[-1]
         measured.append(("model_selfcheck", "-", wall, cpu))
