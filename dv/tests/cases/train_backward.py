@@ -50,7 +50,10 @@ def bwd_same_row(s):
 
 
 def bwd_hash_collide(s):
+    # Keep memory out of order but short, because rows that share an entry wait a round trip each
     busy_memory(s)
+    s.memory_timing(20, 150, ar_gap=20, r_gap=10, w_gap=20)
+    s.write_timing(aw_gap=40, w_gap=40, b_min=20, b_max=150)
 
     # Rows 0x001, 0x100, 0x203 and 0x10000 all map to hazard entry 1
     collide = [0x001, 0x100, 0x203, 0x10000]
