@@ -82,11 +82,19 @@ make formal   # bounded proofs of merge ordering, split credits and hazard-table
 make coverage # line, branch and cover point coverage under Verilator
 make mutants  # the one-line RTL faults of dv/mutants/mutants.tsv, each on a copy
 make synth    # synthesis of the default build at the stated clock (outside CI)
-make deep-bag # one bag of 2^24 indices through the merge unit testbench
+make deep-bag # one bag of 2^24 indices through the merge unit testbench (outside CI)
 make model    # Murphi ordering models (outside CI)
 ```
 
-`make test` is the test command. `.ci/run` installs the Python packages into `build/venv`,
+`make test` is the test command. It runs the unit scripts and the top-level tests side by
+side, longest first by the times in `dv/tests/run_times.txt`, one simulation per core that it
+may use (`TEST_ARGS=--jobs N` sets another count). Each build is compiled once per run into
+`build/dv/cache`. A simulation ends at its testbench's cycle watchdog, and a wall-clock limit
+of 30 minutes (`CUR_WALL_LIMIT`) only catches a stalled simulator and fails the run.
+`make deep-bag` is left out of CI because its point is the length of the run (about
+4.7 million cycles and three processor minutes). Run it when you change the merge unit.
+
+`.ci/run` installs the Python packages into `build/venv`,
 runs lint, elab, test, formal, coverage and mutants, and ends with a line
 `N passed, N failed`. Tests listed in `dv/tests/known_issues.txt` run and report but do not
 fail CI. The tools that run each
@@ -108,7 +116,7 @@ test or make target that measured it.
 | Training variant, the same case to the first AW of the pooled row | no target | 32 cycles | `train_idle_latency` |
 | Round-robin over a port's reducers, one reducer with two thirds of the chunks | at least 90% | 98% (reduced build 97%) | `round_robin_ports` |
 | Backward read-modify-writes in flight, distinct rows, 400-cycle memory | at least 64 | 141 | `bwd_inflight` |
-| One bag of 2^24 indices at C = 16 (2^20 chunks) through the merge unit | completes, exact | 4,719,089 cycles | `make deep-bag` (also in `dv/unit/merge`) |
+| One bag of 2^24 indices at C = 16 (2^20 chunks) through the merge unit | completes, exact | 4,719,089 cycles | `make deep-bag` |
 | Line and branch coverage of the RTL, default, reduced and training builds | 90% each | 99.4% lines, 98.5% branches, 144 of 144 cover points (inference 119, training 25) | `make coverage` |
 | Clock of the default inference build, ASAP7 slow corner, synthesis estimate | 575 MHz (1,739 ps) | met with 15 ps of slack (2.24 million cells) | `make synth` |
 | Clock of the default training build, ASAP7 slow corner, synthesis estimate | 575 MHz (1,739 ps) | met with 4 ps of slack (2.86 million cells) | `make synth SYNTH_TOP=cur_build_train_default` |
