@@ -86,15 +86,12 @@ make deep-bag # one bag of 2^24 indices through the merge unit testbench (outsid
 make model    # Murphi ordering models (outside CI)
 ```
 
-`make test` is the test command. It runs the unit scripts and the top-level tests side by
-side, longest first by the times in `dv/tests/run_times.txt`, one simulation per core that it
-may use (`TEST_ARGS=--jobs N` sets another count). The simulator keeps each build's compiled
-image in `build/dv/cache`, and one test of each build runs alone before the others of that
-build, so that the build is compiled once. A simulation ends at its testbench's cycle
-watchdog, and a wall-clock limit of 30 minutes (`CUR_WALL_LIMIT`) only catches a stalled
-simulator and fails the run.
-`make deep-bag` is left out of CI because its point is the length of the run (about
-4.7 million cycles and three processor minutes). Run it when you change the merge unit.
+`make test` is the test command. It runs the unit scripts and top-level tests together,
+longest first by `dv/tests/run_times.txt`, one simulation per usable core, and compiles each
+build once into `build/dv/cache`. Each simulation ends at its testbench's cycle watchdog, and a
+wall-clock limit of 30 minutes (`CUR_WALL_LIMIT`) only catches a stalled simulator and fails
+the run. `make deep-bag` stays out of CI because its point is the length of the run
+(4.7 million cycles, about three processor minutes).
 
 `.ci/run` installs the Python packages into `build/venv`,
 runs lint, elab, test, formal, coverage and mutants, and ends with a line
