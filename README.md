@@ -84,12 +84,19 @@ make formal   # bounded proofs of merge ordering, split credits and hazard-table
 make coverage # line, branch and cover point coverage under Verilator
 make mutants  # the one-line RTL faults of dv/mutants/mutants.tsv, each on a copy
 make synth    # synthesis of the default build at the stated clock (outside CI)
-make deep-bag # one bag of 2^24 indices through the merge unit testbench
+make deep-bag # one bag of 2^24 indices through the merge unit testbench (outside CI)
 make deep-bag-top # one bag of 2^24 indices at C = 4,096 through the smallest build (outside CI)
 make model    # Murphi ordering models (outside CI)
 ```
 
-`make test` is the test command. `.ci/run` installs the Python packages into `build/venv`,
+`make test` is the test command. It runs the unit scripts and top-level tests together,
+longest first by `dv/tests/run_times.txt`, one simulation per usable core, and compiles each
+build once into `build/dv/cache`. Each simulation ends at its testbench's cycle watchdog, and a
+wall-clock limit of 30 minutes (`CUR_WALL_LIMIT`) only catches a stalled simulator and fails
+the run. `make deep-bag` stays out of CI because its point is the length of the run
+(4.7 million cycles, about three processor minutes).
+
+`.ci/run` installs the Python packages into `build/venv`,
 runs lint, elab, test, formal, coverage and mutants, and ends with a line
 `N passed, N failed`. Tests listed in `dv/tests/known_issues.txt` run and report but do not
 fail CI. The tools that run each
@@ -111,7 +118,7 @@ test or make target that measured it.
 | Training variant, the same case to the first AW of the pooled row | no target | 32 cycles | `train_idle_latency` |
 | Round-robin over a port's reducers, one reducer with two thirds of the chunks | at least 90% | 98% (reduced build 97%) | `round_robin_ports` |
 | Backward read-modify-writes in flight, distinct rows, 400-cycle memory | at least 64 | 141 | `bwd_inflight` |
-| One bag of 2^24 indices at C = 16 (2^20 chunks) through the merge unit | completes, exact | 4,719,089 cycles | `make deep-bag` (also in `dv/unit/merge`) |
+| One bag of 2^24 indices at C = 16 (2^20 chunks) through the merge unit | completes, exact | 4,719,089 cycles | `make deep-bag` |
 | One bag of 2^24 indices at C = 4,096 through the smallest build, fixed 100-cycle memory | completes, exact | 55,575,078 cycles (66 minutes of simulation) | `make deep-bag-top` |
 | Line and branch coverage of the RTL, default, reduced and training builds | 90% each | 99.4% lines, 98.5% branches, 144 of 144 cover points (inference 119, training 25) | `make coverage` |
 | Clock of the default inference build, ASAP7 slow corner, synthesis estimate | 575 MHz (1,739 ps) | met with 15 ps of slack (2.24 million cells) | `make synth` |
