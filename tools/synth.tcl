@@ -22,6 +22,10 @@ set threads 8
 if {[info exists env(SYNTH_THREADS)]} {
   set threads $env(SYNTH_THREADS)
 }
+set stage_options {}
+if {[info exists env(SYNTH_STAGES)]} {
+  set stage_options [list -stages $env(SYNTH_STAGES)]
+}
 file mkdir $out_dir
 
 # Read the slow-corner cells first, since the first library sets the time unit
@@ -85,7 +89,7 @@ puts "synth: constraints $sdc_file"
 read_sdc $sdc_file
 
 puts "synth: building $top"
-synthesize
+synthesize {*}$stage_options
 
 # Write the netlist and the reports
 write_netlist $out_dir/$top.v

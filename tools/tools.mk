@@ -20,3 +20,5 @@ SYNTH_SOURCES ?= syn/builds/$(SYNTH_TOP).sv
 SYNTH_F ?= $(if $(filter cur_build_train_%,$(SYNTH_TOP)),$(TRAIN_F),$(RTL_F))
 SYNTH_OUT ?= $(BUILD)/syn/$(SYNTH_TOP)
 SYNTH_RUN = mkdir -p $(SYNTH_OUT) && { $(SYNTH) tools/synth.tcl $(SYNTH_TOP) $(SYNTH_F) $(SYNTH_OUT) $(SYNTH_SOURCES) 2>&1; echo $$? > $(SYNTH_OUT)/status; } | tee $(SYNTH_OUT)/synth.log && test "$$(cat $(SYNTH_OUT)/status)" = 0 && grep -q 'FLOW-040.* is met ' $(SYNTH_OUT)/synth.log
+
+include tools/pnr.mk

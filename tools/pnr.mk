@@ -1,0 +1,41 @@
+# Layout of one shipped build: synthesis, then the stock flow scripts on the router
+
+PNR_BUILD   ?= reduced
+PNR_TOP     := cur_build_$(PNR_BUILD)
+PNR_OUT     ?= $(BUILD)/pnr/$(PNR_TOP)
+PNR_CONFIG  ?= syn/pnr/config.mk
+PNR_TARGET  ?= finish
+PNR_THREADS ?= 3
+
+# Command put in front of the flow, such as a lock and a core mask
+PNR_WRAP ?=
+
+PNR_SYNTH_OUT   = $(PNR_OUT)/synth
+PNR_NETLIST     = $(abspath $(PNR_SYNTH_OUT))/$(PNR_TOP).v
+PNR_RESULTS     = $(abspath $(PNR_OUT))/results/asap7/$(PNR_TOP)/base
+PNR_FLOW_VARS   = DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(PNR_OUT)) \
+                  DESIGN_NAME=$(PNR_TOP) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
+                  OPENROAD_EXE=$(shell command -v $(PNR_EXE)) NUM_CORES=$(PNR_THREADS)
+
+# Synthesis with the inner stages kept for the equivalence checker
+PNR_SYNTH_RUN = rm -rf $(PNR_SYNTH_OUT) && mkdir -p $(PNR_SYNTH_OUT) && \
+  { SYNTH_THREADS=$(PNR_THREADS) SYNTH_STAGES=$(PNR_SYNTH_OUT)/stages \
+    $(SYNTH) tools/synth.tcl $(PNR_TOP) $(call build_f,$(PNR_BUILD)) $(PNR_SYNTH_OUT) syn/builds/$(PNR_TOP).sv 2>&1; \
+    echo $$? > $(PNR_SYNTH_OUT)/status; } > $(PNR_SYNTH_OUT)/synth.log && \
+  grep 'FLOW-04[0246]' $(PNR_SYNTH_OUT)/synth.log; \
+  test "$$(cat $(PNR_SYNTH_OUT)/status)" = 0
+
+# Flow from a fresh results folder; -o keeps make from running the flow's own synthesis
+PNR_FLOW_RUN = rm -rf $(addprefix $(abspath $(PNR_OUT))/,results logs reports objects) && \
+  mkdir -p $(PNR_RESULTS) && \
+  cp -p $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v && \
+  cp -p syn/constraints.sdc $(PNR_RESULTS)/1_2_yosys.sdc && \
+  $(PNR_WRAP) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile $(PNR_FLOW_VARS) \
+    -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc $(PNR_TARGET) \
+    > $(PNR_OUT)/flow.log 2>&1
+
+# Routed netlist and layout at a fixed place for equivalence and pictures
+PNR_COPY_RUN = cp $(PNR_RESULTS)/6_final.v $(PNR_OUT)/$(PNR_TOP)_routed.v && \
+  cp $(PNR_RESULTS)/6_final.def $(PNR_OUT)/$(PNR_TOP)_routed.def
+
+PNR_REPORT_RUN = python3 syn/pnr/report.py $(PNR_OUT)
