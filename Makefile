@@ -15,7 +15,7 @@ include tools/tools.mk
 # Units whose mutants run in CI: those whose own tests pass
 MUTANT_UNITS ?= regs idx split gather rob reduce arith merge post out update
 
-.PHONY: all lint lint-verilator lint-slang test elab coverage formal deep-bag mutants model synth pnr print-sim clean
+.PHONY: all lint lint-verilator lint-slang test elab coverage formal deep-bag mutants model synth pnr pnr-layout pnr-report print-sim clean
 
 all: lint test elab
 
@@ -87,6 +87,21 @@ model:
 # Synthesis of the default build at the stated clock
 synth:
 	$(SYNTH_RUN)
+
+# Layout of one build at the stated clock, outside CI
+pnr:
+	@echo "pnr: synthesis of $(PNR_TOP)"
+	@$(PNR_SYNTH_RUN)
+	@$(MAKE) --no-print-directory pnr-layout
+
+pnr-layout:
+	@echo "pnr: layout of $(PNR_TOP), log in $(PNR_OUT)/flow.log"
+	@$(PNR_FLOW_RUN)
+	@$(PNR_COPY_RUN)
+	@$(MAKE) --no-print-directory pnr-report
+
+pnr-report:
+	@$(PNR_REPORT_RUN)
 
 clean:
 	rm -rf $(BUILD)

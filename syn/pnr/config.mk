@@ -1,0 +1,43 @@
+# Layout of one shipped build on ASAP7
+
+PNR_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+export PLATFORM    = asap7
+export DESIGN_NAME ?= cur_build_reduced
+
+# Netlist from synthesis and the constraints of synthesis
+export SYNTH_NETLIST_FILES ?= $(PNR_HOME)/build/pnr/$(DESIGN_NAME)/synth/$(DESIGN_NAME).v
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE      = $(PNR_HOME)/syn/constraints.sdc
+
+# Corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros behind the wrappers
+PNR_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_256x32 \
+             fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Floorplan and placement
+export CORE_UTILIZATION  = 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.55
+
+# Time data pins only until placement has buffered the resets
+export PRE_FLOORPLAN_TCL           = $(PNR_HOME)/syn/pnr/data_pins.tcl
+export PRE_MACRO_PLACE_TCL         = $(PNR_HOME)/syn/pnr/data_pins.tcl
+export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(PNR_HOME)/syn/pnr/data_pins.tcl
+export PRE_IO_PLACEMENT_TCL        = $(PNR_HOME)/syn/pnr/data_pins.tcl
+export PRE_GLOBAL_PLACE_TCL        = $(PNR_HOME)/syn/pnr/data_pins.tcl
+
+# Summary for the layout report
+export POST_FINAL_REPORT_TCL = $(PNR_HOME)/syn/pnr/summary.tcl
+
+export NUM_CORES ?= 3

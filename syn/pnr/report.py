@@ -1,0 +1,120 @@
+#!/usr/bin/env python3
+# Layout report of one or more builds
+
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("wc", "bc")
+CHECKS = ("setup", "hold")
+SUMMARY_KEYS = ["cells", "macros", "core_area", "unrouted_nets"] + [
+    f"{corner}_{check}_{kind}" for corner in CORNERS for check in CHECKS for kind in ("ws", "tns")
+]
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_pairs(path, keys):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    values = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip():
+            continue
+        match = re.fullmatch(r"(\w+) (-?\d+(?:\.\d+)?)", line.strip())
+        if not match or match.group(1) not in keys:
+            raise ReportError(f"{path}:{number}: unparsed line: {line!r}")
+        values[match.group(1)] = float(match.group(2))
+    missing = [key for key in keys if key not in values]
+    if missing:
+        raise ReportError(f"{path}: no {', '.join(missing)}")
+    return values
+
+
+def count_drc(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    count = 0
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if line.startswith("violation type:"):
+            count += 1
+        elif line and not line.startswith((" ", "\t")):
+            raise ReportError(f"{path}:{number}: unparsed line: {line!r}")
+    return count
+
+
+def read_equivalence(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    lines = [line.strip() for line in path.read_text().splitlines() if line.strip()]
+    if lines not in (["equivalence pass"], ["equivalence fail"]):
+        raise ReportError(f"{path}: unparsed result {lines!r}")
+    return lines[0].split()[1]
+
+
+def report(out_dir):
+    out_dir = Path(out_dir)
+    found = sorted(out_dir.glob("reports/asap7/*/base"))
+    if len(found) != 1:
+        raise ReportError(f"{out_dir}: expected one report folder, found {len(found)}")
+    reports = found[0]
+    top = reports.parent.name
+    print(f"report: {top} from {reports}")
+    summary = read_pairs(reports / "6_summary.rpt", SUMMARY_KEYS)
+    drc = count_drc(reports / "5_route_drc.rpt")
+    equivalence = read_equivalence(out_dir / "equivalence.txt")
+
+    rows = [
+        ("cells", f"{summary['cells']:,.0f}"),
+        ("core area (um2)", f"{summary['core_area']:,.0f}"),
+        ("macros", f"{summary['macros']:.0f}"),
+    ]
+    for corner in CORNERS:
+        for check in CHECKS:
+            worst = summary[f"{corner}_{check}_ws"]
+            total = summary[f"{corner}_{check}_tns"]
+            rows.append((f"{corner.upper()} {check} WNS / TNS (ps)", f"{worst:.1f} / {total:.1f}"))
+    rows += [
+        ("unrouted nets", f"{summary['unrouted_nets']:.0f}"),
+        ("router DRC violations", str(drc)),
+        ("equivalence", equivalence),
+    ]
+    width = max(len(name) for name, _ in rows)
+    for name, value in rows:
+        print(f"  {name:<{width}}  {value}")
+
+    failures = []
+    for corner in CORNERS:
+        for check in CHECKS:
+            if summary[f"{corner}_{check}_ws"] < 0:
+                failures.append(f"negative {check} slack at {corner.upper()}")
+    if summary["unrouted_nets"] > 0:
+        failures.append("unrouted nets")
+    if drc > 0:
+        failures.append("router DRC violations")
+    if equivalence != "pass":
+        failures.append("equivalence failed")
+    for failure in failures:
+        print(f"report: {top}: FAIL: {failure}")
+    return not failures
+
+
+def main(out_dirs):
+    if not out_dirs:
+        print("usage: report.py PNR_OUT_DIR ...", file=sys.stderr)
+        return 2
+    passed = True
+    for out_dir in out_dirs:
+        try:
+            passed &= report(out_dir)
+        except ReportError as error:
+            print(f"report: FAIL: {error}")
+            passed = False
+    print("report: pass" if passed else "report: fail")
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1:]))

@@ -1,0 +1,53 @@
+# Layout summary per corner
+
+set summary_file $::env(REPORTS_DIR)/6_summary.rpt
+set summary [open $summary_file w]
+set block [ord::get_db_block]
+
+# Count logic cells and macros
+set physical_only [find_physical_only_masters]
+set cells 0
+set macros 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    incr macros
+  } elseif {[lsearch -exact $physical_only [$master getName]] < 0} {
+    incr cells
+  }
+}
+puts $summary "cells $cells"
+puts $summary "macros $macros"
+
+# Report the core area in square microns
+set core [$block getCoreArea]
+set dbu [$block getDbUnitsPerMicron]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+puts $summary [format "core_area %.1f" $core_area]
+
+# Count signal nets with two or more pins and no wire
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] ne "SIGNAL"} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins > 1 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $summary "unrouted_nets $unrouted"
+
+# Report slack per corner in picoseconds
+foreach corner $::env(CORNERS) {
+  set scene [sta::find_corner $corner]
+  foreach {check side} {setup max hold min} {
+    set worst [expr {[sta::worst_slack_scene $scene $side] * 1e12}]
+    set total [expr {[sta::total_negative_slack_scene_cmd $scene $side] * 1e12}]
+    puts $summary [format "%s_%s_ws %.2f" [string tolower $corner] $check $worst]
+    puts $summary [format "%s_%s_tns %.2f" [string tolower $corner] $check $total]
+  }
+}
+
+close $summary
+puts "summary: $summary_file"
