@@ -92,11 +92,14 @@ module cur_fp_add (
 
   // Subtract early on the near path, where the exponents differ by at most one and
   // cancellation can be deep, so that its leading zeros are counted beside the far add.
-  logic [ExtW-1:0] near_lesser;
+  // Both alignments are subtracted, and the exponent difference only selects.
+  logic [SumW-1:0] near_difference_even;
+  logic [SumW-1:0] near_difference_odd;
   logic [SumW-1:0] near_difference;
 
-  assign near_lesser = {s1_lesser_man, 3'b000} >> s1_shift[0];
-  assign near_difference = {1'b0, s1_greater_man, 3'b000} - {1'b0, near_lesser};
+  assign near_difference_even = {1'b0, s1_greater_man, 3'b000} - {1'b0, s1_lesser_man, 3'b000};
+  assign near_difference_odd = {1'b0, s1_greater_man, 3'b000} - {2'b00, s1_lesser_man, 2'b00};
+  assign near_difference = s1_shift[0] ? near_difference_odd : near_difference_even;
 
   logic            s2_special;
   logic [    31:0] s2_special_value;
@@ -125,14 +128,18 @@ module cur_fp_add (
   end
 
   // Add, and pick the normalizing shift of either path
+  logic [SumW-1:0] total;
+  logic [SumW-1:0] difference;
   logic [SumW-1:0] sum;
   logic [ LzW-1:0] near_leading;
   logic [ LzW-1:0] near_shift;
   logic            far_shift;
   logic [ LzW-1:0] left_shift;
 
-  assign sum = s2_subtract ? ({1'b0, s2_greater} - {1'b0, s2_lesser}) :
-      ({1'b0, s2_greater} + {1'b0, s2_lesser});
+  // Add and subtract side by side, so that the operation only selects the result
+  assign total = {1'b0, s2_greater} + {1'b0, s2_lesser};
+  assign difference = {1'b0, s2_greater} - {1'b0, s2_lesser};
+  assign sum = s2_subtract ? difference : total;
 
   always_comb begin
     near_leading = LzW'(SumW);
