@@ -157,11 +157,23 @@ module cur_fp_add (
   assign far_shift = !sum[SumW-2] && (s2_exp != ExpW'(1));
   assign left_shift = s2_near ? near_shift : LzW'(far_shift);
 
+  // Prepare the exponent of each normalization, so that the last stage only selects
+  logic [ExpW+1:0] exp_up;
+  logic [ExpW+1:0] exp_less;
+  logic [ExpW+1:0] exp_kept;
+  logic [ExpW+1:0] exp_down;
+
+  assign exp_up   = {2'b00, s2_exp} + 1'b1;
+  assign exp_less = {2'b00, s2_exp} - 1'b1;
+  assign exp_kept = s2_near ? ({2'b00, s2_exp} - (ExpW + 2)'(near_shift)) : {2'b00, s2_exp};
+  assign exp_down = (far_shift && !s2_near) ? exp_less : exp_kept;
+
   logic            s3_special;
   logic [    31:0] s3_special_value;
   logic            s3_sign;
   logic            s3_zero_sign;
-  logic [ExpW-1:0] s3_exp;
+  logic [ExpW+1:0] s3_exp_up;
+  logic [ExpW+1:0] s3_exp_down;
   logic [SumW-1:0] s3_sum;
   logic [ LzW-1:0] s3_left_shift;
 
@@ -171,7 +183,8 @@ module cur_fp_add (
       s3_special_value <= s2_special_value;
       s3_sign          <= s2_sign;
       s3_zero_sign     <= s2_both_negative;
-      s3_exp           <= s2_exp;
+      s3_exp_up        <= exp_up;
+      s3_exp_down      <= exp_down;
       s3_sum           <= sum;
       s3_left_shift    <= left_shift;
     end
@@ -191,10 +204,10 @@ module cur_fp_add (
     if (s3_sum[SumW-1]) begin
       // Shift a carry out back down, folding the lost bit into sticky
       normalized = {1'b0, s3_sum[SumW-1:2], s3_sum[1] | s3_sum[0]};
-      exp_norm   = {2'b00, s3_exp} + 1'b1;
+      exp_norm   = s3_exp_up;
     end else begin
       normalized = s3_sum << s3_left_shift;
-      exp_norm   = {2'b00, s3_exp} - (ExpW + 2)'(s3_left_shift);
+      exp_norm   = s3_exp_down;
     end
     sticky_out = normalized[1] | normalized[0];
   end
