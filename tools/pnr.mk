@@ -38,4 +38,7 @@ PNR_FLOW_RUN = rm -rf $(addprefix $(abspath $(PNR_OUT))/,results logs reports ob
 PNR_COPY_RUN = cp $(PNR_RESULTS)/6_final.v $(PNR_OUT)/$(PNR_TOP)_routed.v && \
   cp $(PNR_RESULTS)/6_final.def $(PNR_OUT)/$(PNR_TOP)_routed.def
 
-PNR_REPORT_RUN = python3 syn/pnr/report.py $(PNR_OUT)
+# Equivalence result of the routed netlist, written by the sign-off run
+PNR_SIGNOFF ?= $(BUILD)/signoff/$(PNR_TOP)/routed
+
+PNR_REPORT_RUN = python3 syn/pnr/report.py $(PNR_OUT) $(PNR_SIGNOFF)
