@@ -7,6 +7,7 @@ from pathlib import Path
 
 CORNERS = ("wc", "bc")
 CHECKS = ("setup", "hold")
+EQUIVALENCE_KEYS = ("netlist", "equivalence", "equivalence_exit", "equivalence_seconds")
 SUMMARY_KEYS = ["cells", "macros", "core_area", "unrouted_nets"] + [
     f"{corner}_{check}_{kind}" for corner in CORNERS for check in CHECKS for kind in ("ws", "tns")
 ]
@@ -48,13 +49,20 @@ def count_drc(path):
 def read_equivalence(path):
     if not path.is_file():
         raise ReportError(f"missing {path}")
-    lines = [line.strip() for line in path.read_text().splitlines() if line.strip()]
-    if lines not in (["equivalence pass"], ["equivalence fail"]):
-        raise ReportError(f"{path}: unparsed result {lines!r}")
-    return lines[0].split()[1]
+    values = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip():
+            continue
+        key, _, value = line.strip().partition(" ")
+        if key not in EQUIVALENCE_KEYS or not value:
+            raise ReportError(f"{path}:{number}: unparsed line: {line!r}")
+        values[key] = value
+    if "equivalence" not in values:
+        raise ReportError(f"{path}: no equivalence result")
+    return values["equivalence"]
 
 
-def report(out_dir):
+def report(out_dir, signoff_dir):
     out_dir = Path(out_dir)
     found = sorted(out_dir.glob("reports/asap7/*/base"))
     if len(found) != 1:
@@ -64,7 +72,7 @@ def report(out_dir):
     print(f"report: {top} from {reports}")
     summary = read_pairs(reports / "6_summary.rpt", SUMMARY_KEYS)
     drc = count_drc(reports / "5_route_drc.rpt")
-    equivalence = read_equivalence(out_dir / "equivalence.txt")
+    equivalence = read_equivalence(Path(signoff_dir) / "equivalence.txt")
 
     rows = [
         ("cells", f"{summary['cells']:,.0f}"),
@@ -101,14 +109,14 @@ def report(out_dir):
     return not failures
 
 
-def main(out_dirs):
-    if not out_dirs:
-        print("usage: report.py PNR_OUT_DIR ...", file=sys.stderr)
+def main(args):
+    if not args or len(args) % 2:
+        print("usage: report.py LAYOUT_DIR SIGNOFF_DIR [LAYOUT_DIR SIGNOFF_DIR ...]", file=sys.stderr)
         return 2
     passed = True
-    for out_dir in out_dirs:
+    for out_dir, signoff_dir in zip(args[::2], args[1::2]):
         try:
-            passed &= report(out_dir)
+            passed &= report(out_dir, signoff_dir)
         except ReportError as error:
             print(f"report: FAIL: {error}")
             passed = False
