@@ -7,6 +7,9 @@ PNR_CONFIG  ?= syn/pnr/config.mk
 PNR_TARGET  ?= finish
 PNR_THREADS ?= 3
 
+# Late derate of synthesis alone, as room for what layout loses against the estimate
+PNR_SYNTH_DERATE ?= 1.05
+
 # Command put in front of the flow, such as a lock and a core mask
 PNR_WRAP ?=
 
@@ -19,7 +22,7 @@ PNR_FLOW_VARS   = DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(P
 
 # Synthesis with the inner stages kept for the equivalence checker
 PNR_SYNTH_RUN = rm -rf $(PNR_SYNTH_OUT) && mkdir -p $(PNR_SYNTH_OUT) && \
-  { SYNTH_THREADS=$(PNR_THREADS) SYNTH_STAGES=$(PNR_SYNTH_OUT)/stages \
+  { SYNTH_THREADS=$(PNR_THREADS) SYNTH_STAGES=$(PNR_SYNTH_OUT)/stages SYNTH_LATE_DERATE=$(PNR_SYNTH_DERATE) \
     $(SYNTH) tools/synth.tcl $(PNR_TOP) $(call build_f,$(PNR_BUILD)) $(PNR_SYNTH_OUT) syn/builds/$(PNR_TOP).sv 2>&1; \
     echo $$? > $(PNR_SYNTH_OUT)/status; } > $(PNR_SYNTH_OUT)/synth.log && \
   grep 'FLOW-04[0246]' $(PNR_SYNTH_OUT)/synth.log; \

@@ -84,6 +84,12 @@ set_thread_count $threads
 puts "synth: constraints $sdc_file"
 read_sdc $sdc_file
 
+# Leave room for what layout loses when asked, by a late derate of synthesis alone
+if {[info exists env(SYNTH_LATE_DERATE)] && $env(SYNTH_LATE_DERATE) ne ""} {
+  puts "synth: late derate $env(SYNTH_LATE_DERATE)"
+  set_timing_derate -late $env(SYNTH_LATE_DERATE)
+}
+
 # Write the inner stages for the equivalence check when asked
 set synth_options {}
 if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
