@@ -10,7 +10,7 @@ PNR_THREADS ?= 3
 # Late derate of synthesis alone, as room for what layout loses against the estimate
 PNR_SYNTH_DERATE ?= 1.05
 
-# Command put in front of the flow, such as a lock and a core mask
+# Command put in front of the flow step, such as a lock and a core mask
 PNR_WRAP ?=
 
 PNR_SYNTH_OUT   = $(PNR_OUT)/synth
@@ -33,7 +33,7 @@ PNR_FLOW_RUN = rm -rf $(addprefix $(abspath $(PNR_OUT))/,results logs reports ob
   mkdir -p $(PNR_RESULTS) && \
   cp -p $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v && \
   cp -p syn/constraints.sdc $(PNR_RESULTS)/1_2_yosys.sdc && \
-  $(PNR_WRAP) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile $(PNR_FLOW_VARS) \
+  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile $(PNR_FLOW_VARS) \
     -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc $(PNR_TARGET) \
     > $(PNR_OUT)/flow.log 2>&1
 
