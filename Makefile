@@ -15,7 +15,7 @@ include tools/tools.mk
 # Units whose mutants run in CI: those whose own tests pass
 MUTANT_UNITS ?= regs idx split gather rob reduce arith merge post out update
 
-.PHONY: all lint lint-verilator lint-slang test elab coverage formal deep-bag mutants model synth pnr pnr-layout pnr-report print-sim clean
+.PHONY: all lint lint-verilator lint-slang test elab coverage formal deep-bag mutants model synth pnr pnr-synth pnr-layout pnr-flow pnr-report print-sim clean
 
 all: lint test elab
 
@@ -90,15 +90,22 @@ synth:
 
 # Layout of one build at the stated clock, outside CI
 pnr:
-	@echo "pnr: synthesis of $(PNR_TOP)"
-	@$(PNR_SYNTH_RUN)
+	@$(MAKE) --no-print-directory pnr-synth
 	@$(MAKE) --no-print-directory pnr-layout
 
+pnr-synth:
+	@echo "pnr: synthesis of $(PNR_TOP)"
+	@$(PNR_SYNTH_RUN)
+
+# The wrapper holds the whole flow step, so that a lock also covers the clean start
 pnr-layout:
 	@echo "pnr: layout of $(PNR_TOP), log in $(PNR_OUT)/flow.log"
-	@$(PNR_FLOW_RUN)
+	@$(PNR_WRAP) $(MAKE) --no-print-directory pnr-flow
 	@$(PNR_COPY_RUN)
 	@$(MAKE) --no-print-directory pnr-report
+
+pnr-flow:
+	@$(PNR_FLOW_RUN)
 
 pnr-report:
 	@$(PNR_REPORT_RUN)
