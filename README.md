@@ -82,6 +82,7 @@ make formal   # bounded proofs of merge ordering, split credits and hazard-table
 make coverage # line, branch and cover point coverage under Verilator
 make mutants  # the one-line RTL faults of dv/mutants/mutants.tsv, each on a copy
 make synth    # synthesis of the default build at the stated clock (outside CI)
+make pnr      # synthesis and layout of the reduced build at both corners (outside CI)
 make deep-bag # one bag of 2^24 indices through the merge unit testbench
 make model    # Murphi ordering models (outside CI)
 ```
@@ -113,10 +114,73 @@ test or make target that measured it.
 | Clock of the default inference build, ASAP7 slow corner, synthesis estimate | 575 MHz (1,739 ps) | met with 15 ps of slack (2.24 million cells) | `make synth` |
 | Clock of the default training build, ASAP7 slow corner, synthesis estimate | 575 MHz (1,739 ps) | met with 4 ps of slack (2.86 million cells) | `make synth SYNTH_TOP=cur_build_train_default` |
 
+## Layout
+
+`make pnr` lays out one shipped build on ASAP7. It synthesizes the build, keeps the inner
+stages of synthesis beside the netlist for the equivalence check, and then runs the stock
+OpenROAD flow scripts with the team's router in place of OpenROAD. The tools, and the make
+variables that choose the build, the output folder and a lock for shared machines, are
+described in `tools/README.rst`. The layout reads one configuration, `syn/pnr/config.mk`, and
+the constraints of synthesis, `syn/constraints.sdc`, and both keep to OpenROAD's own commands
+and variables.
+
+```
+make pnr                              # reduced inference build
+make pnr PNR_BUILD=train_reduced      # reduced training build
+make pnr-report                       # the table below, from the last run
+```
+
+The clock is 1,739 ps (575 MHz) and is timed at two corners, WC (slow cells, 0.63 V, 100 C)
+and BC (fast cells, 0.77 V, 25 C). Every input has a maximum delay of 20% and a minimum of 5%
+of the period, and every output a maximum of 20% and a minimum of 0%. The one timing
+exception is the false path from `rst_ni`, whose release passes through the reset
+synchronizer. The reset nets are not buffered until placement, so the stages before it time
+data pins only, and recovery and removal checks count from the placement repair on
+(`syn/pnr/data_pins.tcl`). Synthesis for layout runs under a 5% late derate, as room for what
+layout loses against the estimate of synthesis. The layout is timed without it.
+
+Every array over 4,096 bits is a macro behind the RAM wrappers. The reduced inference build
+holds 20 `fakeram7_256x256`, 125 `fakeregfile_128x64` and 9 `fakeregfile_32x46`.
+
+A build passes when every net is routed, the router reports no DRC violation, no setup or hold
+slack is negative at WC or BC, and the routed netlist is proved equal to its RTL. `make
+pnr-report` prints the figures below from the flow's reports and fails on a missing report or
+section, an unparsed line or a failed criterion. It reads the equivalence result from
+`build/signoff/cur_build_<build>/routed/equivalence.txt`, which the sign-off run writes.
+
+A run leaves its files in `build/pnr/cur_build_<build>/`, outside the repository. No pictures
+of the layout are drawn or kept.
+
+| File | Contents |
+|---|---|
+| `synth/cur_build_<build>.v`, `synth/stages/` | synthesized netlist and the inner stages of synthesis |
+| `cur_build_<build>_routed.v`, `cur_build_<build>_routed.def` | routed netlist without fill and tap cells, and routed layout |
+| `flow.log`, `logs/`, `reports/`, `results/` | the flow's log, logs of each stage, reports and databases |
+
+The reduced inference build has about 525,000 cells after synthesis, past the 40,000 at which
+a build may be laid out in parts, and it is laid out whole from one configuration. The flow
+took 35 minutes up to global routing. Its detailed routing did not close (see the known
+issues), so the row below gives slack after global routing, with wires estimated from the
+placement and the clock tree propagated, and not at the end of the flow. The slack figures come
+from `syn/pnr/summary.tcl`, run by hand on the database that `make pnr` wrote after global
+routing, and the violation count from the router's report of `make pnr`, resumed from global
+routing with `DETAILED_ROUTE_END_ITERATION=6`. The reduced training build is not in this table.
+
+| Build | Laid out | Cells | Core area (um2) | Macros | WC setup WNS / TNS (ps) | WC hold WNS (ps) | BC setup WNS (ps) | BC hold WNS / TNS (ps) | Unrouted nets | Router DRC violations | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| Reduced inference (`make pnr`) | whole | 607,548 | 334,883 | 154 | +54.5 / 0 (after global routing) | +43.1 (after global routing) | +592.6 (after global routing) | +12.8 / 0 (after global routing) | not finished | 12,115 after 6 iterations | not run |
+
 ## Known issues
 
-- `make pnr` (place and route of the reduced build, equivalence of the routed netlist, and the
-  gate-level test started from X) has not been set up or run.
+- `make pnr` does not pass on the reduced inference build, because its detailed routing does
+  not close. After two attempts the router left 12,115 violations at its limit of six
+  iterations, and the flow stopped on unrouted nets before the final reports. Nearly all of
+  them are spacing faults to fixed shapes on M4 within 3 um of the RAM macros, whose pins and
+  blockages lie on M4, with the halo of 2 um around each macro. The best figures reached are
+  those of the layout table, taken after global routing. Without an iteration limit the router
+  was stopped by the machine at 8 GB after five iterations with 10,421 violations left. The
+  routed netlist, the equivalence of the routed netlist and the gate-level run of the
+  synthesized netlist have therefore not been produced or run by `make pnr`.
 - `make synth` meets the clock by an estimate of the layout, with 15 ps (inference) and 4 ps
   (training) to spare. Hold timing is not checked before layout, and `make synth` is not part
   of CI. The two figures were measured on the tree before the last changes to the one-way
