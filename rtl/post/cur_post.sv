@@ -24,6 +24,7 @@ module cur_post #(
   localparam int unsigned BeatBytes = RowDataW / 8;
   localparam int unsigned ByteW = $clog2(BeatBytes);
   localparam bit WideLine = (LineBits > RowDataW);
+  localparam int unsigned WideW = $clog2(2 * RowDataW);
 
   // FP32 to BF16, round to nearest even
   function automatic logic [15:0] to_bf16(logic [31:0] x);
@@ -356,7 +357,9 @@ module cur_post #(
   assign tail_bytes = ByteW'(bag_bytes);
   assign tail_keep  = (tail_bytes == '0) ? '1 : BeatBytes'((65'(1) << tail_bytes) - 1'b1);
 
-  // Place the converted line at the fill position
+  // Place the converted line at the fill position. The byte offset is cut to ByteW bits, which
+  // is exact because a piece never starts past the end of the beat, and keeps the part-select
+  // inside line_wide.
   assign line_wide  = (2 * RowDataW)'(convert_data_q);
 
   always_comb begin
@@ -364,7 +367,7 @@ module cur_post #(
     if (convert_half_q || !WideLine) begin
       for (int unsigned piece = 0; piece < BeatBytes / 16; piece++) begin
         if ((piece * 16 >= 32'(fill_q)) && (piece * 16 < 32'(fill_q) + line_bytes)) begin
-          merged[piece*128+:128] = line_wide[(piece*16-32'(fill_q))*8+:128];
+          merged[piece*128+:128] = line_wide[WideW'({ByteW'(piece*16-32'(fill_q)), 3'b000})+:128];
         end
       end
     end else begin
