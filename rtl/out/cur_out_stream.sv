@@ -21,6 +21,19 @@ module cur_out_stream #(
 
   import cur_pkg::*;
 
+  localparam int unsigned JobIdxW = (Cfg.jobs > 1) ? $clog2(Cfg.jobs) : 1;
+  localparam int unsigned JobSlots = 2 ** JobIdxW;
+
+  // Ring of each job, padded to a power of two so that no job number reads past the table
+  logic [JobSlots-1:0][RingW-1:0] job_ring;
+
+  always_comb begin
+    job_ring = '0;
+    for (int j = 0; j < Cfg.jobs; j++) begin
+      job_ring[j] = job_table_i[j].ring;
+    end
+  end
+
   logic                        tvalid_q;
   logic       [  RowDataW-1:0] tdata_q;
   logic       [RowDataW/8-1:0] tkeep_q;
@@ -58,7 +71,11 @@ module cur_out_stream #(
       tdata_q <= obeat_data_i;
       tkeep_q <= obeat_i.keep;
       tlast_q <= obeat_i.last;
-      tuser_q <= '{ring: job_table_i[obeat_i.job].ring, zeroed: obeat_i.zeroed, bag: obeat_i.bag};
+      tuser_q <= '{
+          ring: job_ring[JobIdxW'(obeat_i.job)],
+          zeroed: obeat_i.zeroed,
+          bag: obeat_i.bag
+      };
     end
     if (token_take) begin
       done_o <= '{
@@ -103,6 +120,9 @@ module cur_out_stream #(
       done_valid_o && !done_ready_i |=> done_valid_o && $stable(
       done_o
   ));
+  a_job_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      obeat_valid_i |-> 32'(obeat_i.job) < Cfg.jobs);
   a_done_after_beats :
   assert property (@(posedge clk_i) disable iff (!rst_ni) token_take |-> !tvalid_q);
 `endif
