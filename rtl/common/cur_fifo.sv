@@ -27,10 +27,24 @@ module cur_fifo #(
 
   assign in_ready_o  = (count_q != CountW'(Depth));
   assign out_valid_o = (count_q != '0);
-  assign out_data_o  = store_q[read_ptr_q];
   assign count_o     = count_q;
   assign push        = in_valid_i && in_ready_o;
   assign pop         = out_valid_o && out_ready_i;
+
+  // Select the head by comparison where the depth is not a power of two, because the pointer
+  // could otherwise index past the store
+  if ((Depth > 1) && ((Depth & (Depth - 1)) == 0)) begin : g_index
+    assign out_data_o = store_q[read_ptr_q];
+  end else begin : g_compare
+    always_comb begin
+      out_data_o = store_q[0];
+      for (int unsigned i = 1; i < Depth; i++) begin
+        if (read_ptr_q == PtrW'(i)) begin
+          out_data_o = store_q[i];
+        end
+      end
+    end
+  end
 
   // Advance pointers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -61,6 +75,10 @@ module cur_fifo #(
 
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountW'(Depth));
+
+  a_pointers_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(read_ptr_q) < Depth && 32'(write_ptr_q) < Depth);
 
   a_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
