@@ -26,19 +26,38 @@ module cur_update_hazard #(
     output logic               idle_o
 );
 
-  localparam int unsigned Folds = (IndexW + EntryW - 1) / EntryW;
   localparam int unsigned WakeW = EntryW + PlaceW;
 
-  // Fold the index into one entry number
+  // Low terms of a primitive polynomial of degree EntryW
+  function automatic logic [EntryW-1:0] taps_of(int unsigned width);
+    case (width)
+      1: return EntryW'('h1);
+      2, 3, 4, 6: return EntryW'('h3);
+      5: return EntryW'('h5);
+      7: return EntryW'('h9);
+      8: return EntryW'('h1d);
+      9: return EntryW'('h11);
+      default: return EntryW'('h9);
+    endcase
+  endfunction
+
+  localparam logic [EntryW-1:0] Taps = taps_of(EntryW);
+
+  // Hash the index to the remainder of its division by the polynomial, a CRC without initial
+  // value or final inversion. This spreads row strides of 2^n + 1 and 2^n - 1 (257, 4,097,
+  // 65,535), which a fold of the index bytes would put on one entry.
   function automatic logic [EntryW-1:0] entry_of(logic [IndexW-1:0] index);
-    logic [Folds*EntryW-1:0] padded;
-    logic [EntryW-1:0] folded;
-    padded = (Folds * EntryW)'(index);
-    folded = '0;
-    for (int unsigned f = 0; f < Folds; f++) begin
-      folded ^= padded[f*EntryW+:EntryW];
+    logic [EntryW-1:0] remainder;
+    logic              carry;
+    remainder = '0;
+    for (int b = IndexW - 1; b >= 0; b--) begin
+      carry     = remainder[EntryW-1];
+      remainder = (remainder << 1) | EntryW'(index[b]);
+      if (carry) begin
+        remainder ^= Taps;
+      end
     end
-    return folded;
+    return remainder;
   endfunction
 
   // Table and parked store
@@ -258,7 +277,7 @@ module cur_update_hazard #(
   assign idle_o      = !stage_valid_q && (busy_q == '0);
 
 `ifndef SYNTHESIS
-  initial assert (Entries >= 2 && (Entries & (Entries - 1)) == 0);
+  initial assert (Entries >= 2 && Entries <= 1024 && (Entries & (Entries - 1)) == 0);
 
   a_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
