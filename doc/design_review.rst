@@ -197,7 +197,7 @@ and the module contracts only.
    * - 8
      - The entry hash (XOR of the index bytes) maps the stride 257 to one entry, so 256 distinct rows run one at a time.
      - low
-     - No change. Such a stride costs throughput only, and the README lists it.
+     - The entry is now the index modulo x^8 + x^4 + x^3 + x^2 + 1 over GF(2), which gives 256 rows at a stride of 2^n, or 2^n + 1 from 257 up, 256 distinct entries. Collisions cost throughput only, and the README gives the strides that still share entries.
      - bwd_hash_collide (ordering under collisions)
 
 Slot group review

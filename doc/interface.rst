@@ -366,7 +366,7 @@ given below. Every address outside these is unmapped. Unused bits read 0.
    * - 0x004
      - VERSION
      - RO
-     - 0x00010000
+     - [31:16] major version, [15:0] minor version. Reads 0x00010000 (version 1.0)
    * - 0x008
      - BUILD0
      - RO
@@ -937,8 +937,11 @@ written by the previous one, so no update is lost. Updates to different rows
 may proceed in any order.
 
 The block tracks rows in flight in a hazard table of 256 entries. The entry of
-index i is the XOR of the eight bytes of i (as a 64-bit value), so rows 0x001
-and 0x100 share an entry. An update whose entry is busy waits in a store of 64
+index i is the remainder of i (as a 64-bit value) divided by
+x^8 + x^4 + x^3 + x^2 + 1 over GF(2), which is a CRC-8 with polynomial 0x1D,
+no initial value and no final inversion. Rows whose indices differ by a
+multiple of 0x11D over GF(2) share an entry (for example rows 0x001, 0x11C and
+0x23B share entry 1). An update whose entry is busy waits in a store of 64
 parked updates behind the update that holds the entry, and later updates of
 other entries go on. Two rows that share an entry are serialized like one row,
 which changes timing only. While the parked store is full the index stream

@@ -34,19 +34,29 @@ module cur_hazard_own_props #(
     input logic [ EntryW-1:0] stage_entry_q
 );
 
-  localparam int unsigned Folds = (IndexW + EntryW - 1) / EntryW;
   localparam int unsigned HeldW = CountW + 2;
 
-  // Entry of an index by the hashing rule
+  // Entry of an index by the hashing rule: the index modulo a primitive polynomial over GF(2),
+  // which is the parity of the index for two entries
   function automatic logic [EntryW-1:0] entry_of(logic [IndexW-1:0] index);
-    logic [Folds*EntryW-1:0] padded;
-    logic [EntryW-1:0] folded;
-    padded = (Folds * EntryW)'(index);
-    folded = '0;
-    for (int unsigned f = 0; f < Folds; f++) begin
-      folded ^= padded[f*EntryW+:EntryW];
+    logic [  EntryW:0] polynomial;
+    logic [  EntryW:0] power;
+    logic [EntryW-1:0] entry;
+    case (EntryW)
+      1: polynomial = (EntryW + 1)'('b11);
+      2: polynomial = (EntryW + 1)'('b111);
+      3: polynomial = (EntryW + 1)'('b1011);
+      8: polynomial = (EntryW + 1)'('h11d);
+      default: polynomial = '0;
+    endcase
+    power = (EntryW + 1)'(1);
+    entry = '0;
+    for (int unsigned b = 0; b < IndexW; b++) begin
+      if (index[b]) entry ^= power[EntryW-1:0];
+      power = power << 1;
+      if (power[EntryW]) power ^= polynomial;
     end
-    return folded;
+    return entry;
   endfunction
 
   logic              in_fire;

@@ -48,8 +48,9 @@ def bwd_same_row(s):
 def bwd_hash_collide(s):
     busy_memory(s)
 
-    # Rows 0x001, 0x100, 0x203 and 0x10000 all map to hazard entry 1
-    collide = [0x001, 0x100, 0x203, 0x10000]
+    # Rows 0x001, 0x11C, 0x23B and 0x1004D all map to hazard entry 1, since each differs from row 1
+    # by a multiple of the entry polynomial 0x11D over GF(2)
+    collide = [0x001, 0x11C, 0x23B, 0x1004D]
     others = [5, 6, 7, 0x302]
     jobs = []
     for opt, fmt in COMBOS:

@@ -66,13 +66,30 @@ module tb_hazard #(
       .DataW   ($bits(data_t))
   ) u_own_props (.*);
 
-  // Entry of an index, written from the rule: XOR of its EntryW-bit pieces
+  // Entry polynomials of the table sizes under test, with their top term
+  function automatic int polynomial_of(int unsigned width);
+    case (width)
+      2: return 'b111;
+      3: return 'b1011;
+      8: return 'h11d;
+      default: begin
+        $fatal(1, "no entry polynomial for %0d-bit entries", width);
+        return 0;
+      end
+    endcase
+  endfunction
+
+  // Entry of an index, written from the rule: the index modulo the polynomial over GF(2), as the
+  // sum of x^b mod p over the index's set bits b
   function automatic int entry_of(logic [IndexW-1:0] index);
-    logic [EntryW-1:0] folded = '0;
-    for (int unsigned bit_pos = 0; bit_pos < IndexW; bit_pos += EntryW) begin
-      folded ^= EntryW'(index >> bit_pos);
+    int power = 1;
+    int entry = 0;
+    for (int unsigned b = 0; b < IndexW; b++) begin
+      if (index[b]) entry ^= power;
+      power <<= 1;
+      if (power >> EntryW) power ^= polynomial_of(EntryW);
     end
-    return int'(folded);
+    return entry;
   endfunction
 
   // Scoreboard state
@@ -103,7 +120,7 @@ module tb_hazard #(
     case (mode)
       0: index = IndexW'(position);
       1: begin
-        // Rows that share entry 5: r and r with its byte pieces swapped
+        // Rows that all take the entry of 5, because the hash is linear over GF(2)
         index = IndexW'($urandom_range(0, 7)) << EntryW;
         index ^= IndexW'(entry_of(index) ^ 5);
       end

@@ -126,8 +126,14 @@ test or make target that measured it.
 - Backward throughput has no target, and no test measures its rate beyond the updates in
   flight. Updates of one row run one after another, each a full memory round trip (two with
   Adagrad), because the written row is read again from memory.
-- The hazard table's entry is the XOR of the index bytes, so a stride such as 257 maps
-  distinct rows to one entry and serializes them. Results are unaffected.
+- Distinct rows that share a hazard entry are serialized, which changes timing only. The
+  entry is the row index modulo x^8 + x^4 + x^3 + x^2 + 1 over GF(2). From row 0, no two of
+  256 rows share an entry at a stride of 2^n, or of 2^n + 1 with n of 8 or more (257, 4,097,
+  65,537), and exactly two share one at 2^n - 1 with n of 8 or more (255, 4,095, 65,535).
+  Other strides and start rows collide as random rows do. Across 419 strides (2^n, 2^n + 1,
+  2^n - 1, small odd multiples of 2^n and powers of ten), from row 0 and from 40 random start
+  rows, at most 8 of 256 consecutive rows shared one entry, so no common stride puts a run of
+  rows on one entry.
 - After a pooled-row write error, a row whose first burst is already out still sends its
   second burst when it crosses 4 KB. The specification lets rows after the failing bag land.
 - The write side of the testbench's memory applies data when the W beats arrive, not when the
