@@ -887,7 +887,9 @@ package cur_pkg;
   localparam logic [5:0] RingErrPos = 6'h3C;
 
   localparam logic [31:0] IdValue = 32'h4355_534C;
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [15:0] VersionMajor = 16'd1;
+  localparam logic [15:0] VersionMinor = 16'd0;
+  localparam logic [31:0] VersionValue = {VersionMajor, VersionMinor};
 
   // Ring control and status bits
   localparam int unsigned CtrlEnable = 0;
