@@ -16,6 +16,10 @@
 #define CUR_SLS_ID_VALUE       0x4355534Cu
 #define CUR_SLS_VERSION_VALUE  0x00010000u
 
+/* VERSION fields: 0x00010000 is version 1.0 */
+#define CUR_SLS_VERSION_MAJOR(v)    (((uint32_t)(v) >> 16) & 0xFFFFu)
+#define CUR_SLS_VERSION_MINOR(v)    ((uint32_t)(v) & 0xFFFFu)
+
 /* BUILD0 and BUILD1 fields */
 #define CUR_SLS_BUILD0_PORTS(v)     ((uint32_t)(v) & 0xFFu)
 #define CUR_SLS_BUILD0_REDUCERS(v)  (((uint32_t)(v) >> 8) & 0xFFu)

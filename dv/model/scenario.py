@@ -10,6 +10,8 @@ import sls_model as m
 
 REG_ID = 0x000
 REG_VERSION = 0x004
+VERSION_MAJOR = 1
+VERSION_MINOR = 0
 REG_BUILD0 = 0x008
 REG_BUILD1 = 0x00C
 REG_IRQ = 0x010
@@ -337,7 +339,7 @@ class Scenario:
     def check_ids(self):
         cfg = self.cfg
         self.read(REG_ID, 0x4355534C)
-        self.read(REG_VERSION, 0x00010000)
+        self.read(REG_VERSION, (VERSION_MAJOR << 16) | VERSION_MINOR)
         build0 = (cfg["jobs"] << 24) | (cfg["lanes"] << 16) | (cfg["reducers"] << 8) | cfg["ports"]
         self.read(REG_BUILD0, build0)
         self.read(REG_BUILD1, cfg["reads"] | (int(self.training) << 16), 0x1FFFF)
