@@ -15,7 +15,7 @@ include tools/tools.mk
 # Units whose mutants run in CI: those whose own tests pass
 MUTANT_UNITS ?= regs idx split gather rob reduce arith merge post out update
 
-.PHONY: all lint lint-verilator lint-slang test elab coverage formal deep-bag mutants model synth pnr print-sim clean
+.PHONY: all lint lint-verilator lint-slang test elab coverage formal deep-bag mutants planted model synth pnr print-sim clean
 
 all: lint test elab
 
@@ -76,6 +76,13 @@ deep-bag:
 # One-line RTL faults on copies of the tree
 mutants: $(PY)
 	MUTANT_UNITS='$(MUTANT_UNITS)' bash dv/mutants/run.sh
+
+# Deliberate test bugs of dv/mutants/planted.tsv, each on a copy of the tree (outside CI)
+PLANTED_IDS ?= all
+
+planted: $(PY)
+	MUTANT_TABLE=dv/mutants/planted.tsv MUTANT_WORK=build/planted MUTANT_IDS='$(PLANTED_IDS)' \
+	  MUTANT_UNITS=all bash dv/mutants/run.sh
 
 print-sim:
 	@echo '$(SIM_CMD)'

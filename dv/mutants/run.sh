@@ -3,7 +3,7 @@
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
-table=dv/mutants/mutants.tsv
+table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 units=${MUTANT_UNITS:-all}
 ids=${MUTANT_IDS:-all}
 limit=${MUTANT_TIMEOUT:-900}
@@ -35,12 +35,18 @@ run_one() {
   mkdir -p "$copy/build"
   ln -s "$root/build/venv" "$copy/build/venv"
 
-  # Apply the fault at its line, or where the old text moved to
-  if ! "$python" dv/mutants/apply.py "$copy/$file" "$copy/$file" "$old" "$new" "$line" 2> /dev/null; then
-    echo "gone" > "$result"
-    echo "$id: line gone ($file:$line)"
-    return
-  fi
+  # Apply the fault at its line, or where the old text moved to. A fault of several lines has
+  # one row per line under one id.
+  local row_id row_file row_line row_old row_new
+  while IFS=$'\t' read -r row_id _ row_file row_line _ _ row_old row_new _; do
+    [ "$row_id" = "$id" ] || continue
+    if ! "$python" dv/mutants/apply.py "$copy/$row_file" "$copy/$row_file" "$row_old" "$row_new" \
+      "$row_line" 2> /dev/null; then
+      echo "gone" > "$result"
+      echo "$id: line gone ($row_file:$row_line)"
+      return
+    fi
+  done < "$table"
 
   # A mutant that does not build is no kill; check each variant whose file list holds the file
   local variant built=0
@@ -105,10 +111,13 @@ run_one() {
   fi
 }
 
-echo "mutants: deliberate test bugs, each applied to a copy of the RTL, $jobs at a time"
+echo "mutants: deliberate test bugs of $table, each applied to a copy of the RTL, $jobs at a time"
 running=0
+seen=" "
 while IFS=$'\t' read -r id unit file line kind operator old new test; do
   case $id in \#* | id) continue ;; esac
+  case $seen in *" $id "*) continue ;; esac
+  seen="$seen$id "
   if [ "$ids" != all ] && ! grep -qw "$id" <<< "$ids"; then
     continue
   fi
@@ -139,10 +148,17 @@ while IFS=$'\t' read -r id unit file line kind operator old new test; do
 done < "$table"
 wait
 
-killed=$(grep -lx killed "$work"/results/m[0-9][0-9] 2>/dev/null | wc -l)
-survived=$(grep -lx survived "$work"/results/m[0-9][0-9] 2>/dev/null | wc -l)
-broken=$(grep -lxE 'gone|broken' "$work"/results/m[0-9][0-9] 2>/dev/null | wc -l)
-waived=$(grep -lx waived "$work"/results/m[0-9][0-9] 2>/dev/null | wc -l)
-equivalent=$(grep -lx equivalent "$work"/results/m[0-9][0-9] 2>/dev/null | wc -l)
+# Count the verdicts of this table's rows
+verdicts() {
+  local id
+  for id in $seen; do
+    cat "$work/results/$id" 2> /dev/null
+  done
+}
+killed=$(verdicts | grep -cx killed)
+survived=$(verdicts | grep -cx survived)
+broken=$(verdicts | grep -cxE 'gone|broken')
+waived=$(verdicts | grep -cx waived)
+equivalent=$(verdicts | grep -cx equivalent)
 echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $waived waived, $broken not built or line gone"
 [ "$survived" -eq 0 ] && [ "$killed" -gt 0 ] && [ "$waived" -le 2 ]

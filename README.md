@@ -81,6 +81,7 @@ make elab     # latches, loops, undriven and multiply driven nets
 make formal   # bounded proofs of merge ordering, split credits and hazard-table ownership
 make coverage # line, branch and cover point coverage under Verilator
 make mutants  # the one-line RTL faults of dv/mutants/mutants.tsv, each on a copy
+make planted  # deliberate test bugs of dv/mutants/planted.tsv, each on a copy (outside CI)
 make synth    # synthesis of the default build at the stated clock (outside CI)
 make deep-bag # one bag of 2^24 indices through the merge unit testbench
 make model    # Murphi ordering models (outside CI)
