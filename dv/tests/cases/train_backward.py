@@ -45,6 +45,23 @@ def bwd_same_row(s):
     s.max_cycles = limit + 100000
 
 
+def bwd_same_row_late_response(s):
+    # Write data reaches the memory at once and its response comes 300 to 600 cycles later, so
+    # a read that overtook a response would find the row before the write lands
+    s.memory_timing(100, 300, 0, 0, 0)
+    s.write_timing(aw_gap=0, w_gap=0, b_min=300, b_max=600)
+    jobs = []
+    limit = 0
+    for opt, fmt in COMBOS:
+        table = bs.Table(s, rows=32, dim=24, table_format=fmt)
+        bags = same_row_bags(s.rng, 5, 3, 1, 8)
+        jobs.append(bs.Job(s, bags, 0, table=table, optimizer=opt, pool=m.POOL_SUM))
+        updates = sum(len(bag) for bag in bags)
+        limit += updates * (1400 if opt == bm.OPT_ADAGRAD else 1100)
+    run_backward(s, jobs, limit=limit)
+    s.max_cycles = limit + 100000
+
+
 def bwd_hash_collide(s):
     busy_memory(s)
 
@@ -419,6 +436,9 @@ def bwd_inflight(s):
 TESTS = [
     dict(name="bwd_same_row", builds=TRAIN, seed=301, build=bwd_same_row,
          doc="every index names one row, SGD and Adagrad, FP32 and BF16"),
+    dict(name="bwd_same_row_late_response", builds=TRAIN, seed=317,
+         build=bwd_same_row_late_response,
+         doc="one row per job with write data at once and late write responses"),
     dict(name="bwd_hash_collide", builds=TRAIN, seed=302, build=bwd_hash_collide,
          doc="distinct rows that share hazard entry 1"),
     dict(name="bwd_parked_full", builds=TRAIN, seed=303, build=bwd_parked_full,
