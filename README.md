@@ -142,8 +142,6 @@ test or make target that measured it.
   backward tests check read order against pending writes separately (`dv/tb/tb_update_flight.sv`).
 - A bag of 2^24 indices has run through the merge unit only. At the top level (C = 4,096) it
   would take about 8.4 million cycles and hours of simulation, so it was not run.
-- Synthesis still warns that a line part-select in `cur_post` and a read in `cur_out_stream`
-  may pass the end of their arrays. The job-table and merge-stack reads no longer do.
 - An INT8 or INT4 row costs its unpack one extra cycle, because the beat that carries the scale
   and bias carries no line.
 - Two mutants (m22, m25) are waived because they change only when a weighted chunk takes its
