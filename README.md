@@ -84,6 +84,7 @@ make mutants  # the one-line RTL faults of dv/mutants/mutants.tsv, each on a cop
 make planted  # deliberate test bugs of dv/mutants/planted.tsv, each on a copy (outside CI)
 make synth    # synthesis of the default build at the stated clock (outside CI)
 make deep-bag # one bag of 2^24 indices through the merge unit testbench
+make deep-bag-top # one bag of 2^24 indices at C = 4,096 through the smallest build (outside CI)
 make model    # Murphi ordering models (outside CI)
 ```
 
@@ -124,9 +125,11 @@ test or make target that measured it.
   arbiter and the one-reducer gather, which the default builds do not instantiate, and before
   the software-abort guard in split was committed (it was read from the working tree).
 - The formal proofs are bounded (depths 9 to 20 cycles, listed in `doc/formal.rst`).
-- Backward throughput has no target, and no test measures its rate beyond the updates in
-  flight. Updates of one row run one after another, each a full memory round trip (two with
-  Adagrad), because the written row is read again from memory.
+- Backward throughput has no target. `bwd_rate_sgd` and `bwd_rate_adagrad` measure
+  distinct-row updates with a 400-cycle memory against their Little's law bounds, and 13 of
+  their 16 cases stay below 80% of the bound (listed in `dv/tests/known_issues.txt`). Updates
+  of one row run one after another, each a full memory round trip (two with Adagrad), because
+  the written row is read again from memory.
 - Distinct rows that share a hazard entry are serialized, which changes timing only. The
   entry is the row index modulo x^8 + x^4 + x^3 + x^2 + 1 over GF(2). From row 0, no two of
   256 rows share an entry at a stride of 2^n, or of 2^n + 1 with n of 8 or more (257, 4,097,
@@ -137,9 +140,6 @@ test or make target that measured it.
   rows on one entry.
 - After a pooled-row write error, a row whose first burst is already out still sends its
   second burst when it crosses 4 KB. The specification lets rows after the failing bag land.
-- The write side of the testbench's memory applies data when the W beats arrive, not when the
-  response is sent, so a read that overtook a write response would still see new data. The
-  backward tests check read order against pending writes separately (`dv/tb/tb_update_flight.sv`).
 - A bag of 2^24 indices has run through the merge unit only. At the top level (C = 4,096) it
   would take about 8.4 million cycles and hours of simulation, so it was not run.
 - An INT8 or INT4 row costs its unpack one extra cycle, because the beat that carries the scale
