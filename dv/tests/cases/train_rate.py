@@ -14,13 +14,21 @@ BAG = 64
 SHARE = 0.8
 
 
+def hazard_entry(row):
+    """The row's hazard entry: its index modulo x^8 + x^4 + x^3 + x^2 + 1 over GF(2)."""
+    for bit in range(row.bit_length() - 1, 7, -1):
+        if (row >> bit) & 1:
+            row ^= 0x11D << (bit - 8)
+    return row
+
+
 def distinct_rows(count):
     """Distinct rows whose hazard entries run through 0 to 255 in turn, so no two updates in a
-    window of 256 share an entry."""
+    window of 256 share an entry. The entry is linear, so the low byte sets it."""
     rows = []
     for n in range(count):
         high = n // 256
-        rows.append(high * 256 + ((n % 256) ^ high))
+        rows.append(high * 256 + ((n % 256) ^ hazard_entry(high * 256)))
     return rows
 
 
