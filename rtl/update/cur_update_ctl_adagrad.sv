@@ -162,7 +162,7 @@ module cur_update_ctl_adagrad #(
   assign state_rd_entry_o = state_rd_head.entry;
   assign state_rd_addr_o  = state_rd_head.addr;
 
-  cur_fifo #(
+  cur_update_queue #(
       .data_t(sum_ask_t),
       .Depth (Depth)
   ) u_sum_asks (
@@ -173,10 +173,7 @@ module cur_update_ctl_adagrad #(
       .in_data_i  (sum_ask_in),
       .out_valid_o(sum_req_valid_o),
       .out_ready_i(sum_req_valid_o && (halt_i || sum_req_ready_i)),
-      .out_data_o (sum_ask_head),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .out_data_o (sum_ask_head)
   );
 
   assign sum_req_o = sum_ask_head.req;
@@ -262,7 +259,7 @@ module cur_update_ctl_adagrad #(
   assign state_val_in.value = state_beat_value_i;
   assign state_val_in.err   = state_beat_err_i;
 
-  cur_fifo #(
+  cur_update_queue #(
       .data_t(state_val_t),
       .Depth (Depth)
   ) u_state_values (
@@ -275,10 +272,7 @@ module cur_update_ctl_adagrad #(
       .in_data_i  (state_val_in),
       .out_valid_o(state_val_valid),
       .out_ready_i(state_val_pop),
-      .out_data_o (state_val_head),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .out_data_o (state_val_head)
   );
 
   // Start the rate chain once the state word and S are in. The row and state write queues must
