@@ -36,7 +36,7 @@ module cur_update #(
   localparam int unsigned JobIdxW = $clog2(Cfg.jobs);
   localparam int unsigned Entries = HazardEntries;
   localparam int unsigned HandleW = GradSlotW;
-  localparam int unsigned Depth = 64;
+  localparam int unsigned Depth = 128;
   localparam int unsigned CreditW = $clog2(Depth + 1);
   localparam int unsigned Stages = 6;
   localparam int unsigned RowsW = 16;
