@@ -37,7 +37,7 @@ module cur_update_row #(
   localparam int unsigned LanesW = $clog2(Lanes);
   localparam int unsigned HalfBits = RowDataW / 2;
   localparam int unsigned LineCountW = RowLineW + 1;
-  localparam int unsigned CtxDepth = 64;
+  localparam int unsigned CtxDepth = 128;
   localparam int unsigned BeatDepth = 2;
   localparam int unsigned CmdDepth = 4;
   localparam int unsigned OutDepth = 2;
