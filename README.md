@@ -126,10 +126,15 @@ test or make target that measured it.
   the software-abort guard in split was committed (it was read from the working tree).
 - The formal proofs are bounded (depths 9 to 20 cycles, listed in `doc/formal.rst`).
 - Backward throughput has no target. `bwd_rate_sgd` and `bwd_rate_adagrad` measure
-  distinct-row updates with a 400-cycle memory against their Little's law bounds, and 13 of
-  their 16 cases stay below 80% of the bound (listed in `dv/tests/known_issues.txt`). Updates
-  of one row run one after another, each a full memory round trip (two with Adagrad), because
-  the written row is read again from memory.
+  distinct-row updates with a 400-cycle memory against their Little's law bounds, and 11 of
+  their 16 cases stay below 80% of the bound (listed in `dv/tests/known_issues.txt`). Three
+  units inside the block set these rates. The row path takes 16 elements a cycle, so a BF16
+  update of dimension D takes D/16 cycles. The write port keeps 128 commands in flight, two AXI
+  IDs each, so Adagrad's two writes an update over a 400-cycle response allow about 160,000
+  updates per 10^6 cycles. The ordered sum of squares adds four elements a cycle, so a
+  weighted-sum Adagrad update takes D/4 cycles. Updates of one row run one after another,
+  each a full memory round trip (two with Adagrad), because the written row is read again
+  from memory.
 - Distinct rows that share a hazard entry are serialized, which changes timing only. The
   entry is the row index modulo x^8 + x^4 + x^3 + x^2 + 1 over GF(2). From row 0, no two of
   256 rows share an entry at a stride of 2^n, or of 2^n + 1 with n of 8 or more (257, 4,097,
