@@ -109,7 +109,7 @@ test or make target that measured it.
 | Target 3: idle engine, one-row bag, D = 64, FP32 output | at most 40 cycles | 28 cycles | `target_idle_latency` |
 | Training variant, the same case to the first AW of the pooled row | no target | 32 cycles | `train_idle_latency` |
 | Round-robin over a port's reducers, one reducer with two thirds of the chunks | at least 90% | 98% (reduced build 97%) | `round_robin_ports` |
-| Backward read-modify-writes in flight, distinct rows, 400-cycle memory | at least 64 | 141 | `bwd_inflight` |
+| Backward read-modify-writes in flight, distinct rows, 400-cycle memory | at least 64 | 154 | `bwd_inflight` |
 | One bag of 2^24 indices at C = 16 (2^20 chunks) through the merge unit | completes, exact | 4,719,089 cycles | `make deep-bag` (also in `dv/unit/merge`) |
 | Line and branch coverage of the RTL, default, reduced and training builds | 90% each | 99.4% lines, 98.5% branches, 144 of 144 cover points (inference 119, training 25) | `make coverage` |
 | Clock of the default inference build, ASAP7 slow corner, synthesis estimate | 575 MHz (1,739 ps) | met with 15 ps of slack (2.24 million cells) | `make synth` |
