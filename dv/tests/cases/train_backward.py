@@ -49,14 +49,32 @@ def bwd_same_row(s):
     s.max_cycles = limit + 100000
 
 
+def bwd_same_row_late_response(s):
+    # Write data reaches the memory at once and its response comes 300 to 600 cycles later, so
+    # a read that overtook a response would find the row before the write lands
+    s.memory_timing(100, 300, 0, 0, 0)
+    s.write_timing(aw_gap=0, w_gap=0, b_min=300, b_max=600)
+    jobs = []
+    limit = 0
+    for opt, fmt in COMBOS:
+        table = bs.Table(s, rows=32, dim=24, table_format=fmt)
+        bags = same_row_bags(s.rng, 5, 3, 1, 8)
+        jobs.append(bs.Job(s, bags, 0, table=table, optimizer=opt, pool=m.POOL_SUM))
+        updates = sum(len(bag) for bag in bags)
+        limit += updates * (1400 if opt == bm.OPT_ADAGRAD else 1100)
+    run_backward(s, jobs, limit=limit)
+    s.max_cycles = limit + 100000
+
+
 def bwd_hash_collide(s):
     # Keep memory out of order but short, because rows that share an entry wait a round trip each
     busy_memory(s)
     s.memory_timing(20, 150, ar_gap=20, r_gap=10, w_gap=20)
     s.write_timing(aw_gap=40, w_gap=40, b_min=20, b_max=150)
 
-    # Rows 0x001, 0x100, 0x203 and 0x10000 all map to hazard entry 1
-    collide = [0x001, 0x100, 0x203, 0x10000]
+    # Rows 0x001, 0x11C, 0x23B and 0x1004D all map to hazard entry 1, since each differs from row 1
+    # by a multiple of the entry polynomial 0x11D over GF(2)
+    collide = [0x001, 0x11C, 0x23B, 0x1004D]
     others = [5, 6, 7, 0x302]
     jobs = []
     for opt, fmt in COMBOS:
@@ -429,6 +447,9 @@ def bwd_inflight(s):
 TESTS = [
     dict(name="bwd_same_row", builds=TRAIN, seed=301, build=bwd_same_row,
          doc="every index names one row, SGD and Adagrad, FP32 and BF16"),
+    dict(name="bwd_same_row_late_response", builds=TRAIN, seed=317,
+         build=bwd_same_row_late_response,
+         doc="one row per job with write data at once and late write responses"),
     dict(name="bwd_hash_collide", builds=TRAIN, seed=302, build=bwd_hash_collide,
          doc="distinct rows that share hazard entry 1"),
     dict(name="bwd_parked_full", builds=TRAIN, seed=303, build=bwd_parked_full,

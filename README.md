@@ -83,6 +83,7 @@ make elab     # latches, loops, undriven and multiply driven nets
 make formal   # bounded proofs of merge ordering, split credits and hazard-table ownership
 make coverage # line, branch and cover point coverage under Verilator
 make mutants  # the one-line RTL faults of dv/mutants/mutants.tsv, each on a copy
+make planted  # deliberate test bugs of dv/mutants/planted.tsv, each on a copy (outside CI)
 make synth    # synthesis of the default build at the stated clock (outside CI)
 make pnr      # synthesis and layout of the reduced build at both corners (outside CI)
 make deep-bag # one bag of 2^24 indices through the merge unit testbench (outside CI)
@@ -118,7 +119,7 @@ test or make target that measured it.
 | Target 3: idle engine, one-row bag, D = 64, FP32 output | at most 40 cycles | 28 cycles | `target_idle_latency` |
 | Training variant, the same case to the first AW of the pooled row | no target | 32 cycles | `train_idle_latency` |
 | Round-robin over a port's reducers, one reducer with two thirds of the chunks | at least 90% | 98% (reduced build 97%) | `round_robin_ports` |
-| Backward read-modify-writes in flight, distinct rows, 400-cycle memory | at least 64 | 141 | `bwd_inflight` |
+| Backward read-modify-writes in flight, distinct rows, 400-cycle memory | at least 64 | 154 | `bwd_inflight` |
 | One bag of 2^24 indices at C = 16 (2^20 chunks) through the merge unit | completes, exact | 4,719,089 cycles | `make deep-bag` |
 | One bag of 2^24 indices at C = 4,096 through the smallest build, fixed 100-cycle memory | completes, exact | 55,575,078 cycles (66 minutes of simulation) | `make deep-bag-top` |
 | Line and branch coverage of the RTL, default, reduced and training builds | 90% each | 99.4% lines, 98.5% branches, 144 of 144 cover points (inference 119, training 25) | `make coverage` |
@@ -202,14 +203,23 @@ routing with `DETAILED_ROUTE_END_ITERATION=6`. The reduced training build is not
   unbounded proofs of the merge unit and the hazard table did not converge within minutes.
   The formal proofs document gives the depth of each task under Results.
 - Backward throughput has no target. `bwd_rate_sgd` and `bwd_rate_adagrad` measure
-  distinct-row updates with a 400-cycle memory against their Little's law bounds, and 13 of
-  their 16 cases stay below 80% of the bound (listed in `dv/tests/known_issues.txt`). Updates
-  of one row run one after another, each a full memory round trip (two with Adagrad), because
-  the written row is read again from memory.
-- The hazard table's entry is the XOR of the index bytes, so a stride such as 257 maps
-  distinct rows to one entry and serializes them. Results are unaffected.
-- Synthesis still warns that a line part-select in `cur_post` and a read in `cur_out_stream`
-  may pass the end of their arrays. The job-table and merge-stack reads no longer do.
+  distinct-row updates with a 400-cycle memory against their Little's law bounds, and 11 of
+  their 16 cases stay below 80% of the bound (listed in `dv/tests/known_issues.txt`). Three
+  units inside the block set these rates. The row path takes 16 elements a cycle, so a BF16
+  update of dimension D takes D/16 cycles. The write port keeps 128 commands in flight, two AXI
+  IDs each, so Adagrad's two writes an update over a 400-cycle response allow about 160,000
+  updates per 10^6 cycles. The ordered sum of squares adds four elements a cycle, so a
+  weighted-sum Adagrad update takes D/4 cycles. Updates of one row run one after another,
+  each a full memory round trip (two with Adagrad), because the written row is read again
+  from memory.
+- Distinct rows that share a hazard entry are serialized, which changes timing only. The
+  entry is the row index modulo x^8 + x^4 + x^3 + x^2 + 1 over GF(2). From row 0, no two of
+  256 rows share an entry at a stride of 2^n, or of 2^n + 1 with n of 8 or more (257, 4,097,
+  65,537), and exactly two share one at 2^n - 1 with n of 8 or more (255, 4,095, 65,535).
+  Other strides and start rows collide as random rows do. Across 419 strides (2^n, 2^n + 1,
+  2^n - 1, small odd multiples of 2^n and powers of ten), from row 0 and from 40 random start
+  rows, at most 8 of 256 consecutive rows shared one entry, so no common stride puts a run of
+  rows on one entry.
 - Unpacking an INT8 or INT4 row takes one cycle more than its lines need, because the beat
   that carries the scale and bias carries no line.
 - Two mutants (m22 and m25) are waived, because they change only the cycle in which a weighted
