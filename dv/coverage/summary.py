@@ -155,10 +155,12 @@ def main():
     # Merge instances and builds: a point is hit if any instance hit it
     merged = {}
     covers = {}
+    cover_counts = dict.fromkeys(cover_files, 0)
     for p in points:
         path = os.path.normpath(p.get("f", ""))
         kind = p.get("t", "")
         if kind in ("user", "covergroup") and path in cover_files:
+            cover_counts[path] += 1
             name = p.get("h", "?")
             name = re.sub(r"^.*?u_cover\.", "", name)
             name = re.sub(r"__BRA__(\w+?)__KET____DOT__", r"[\1].", name)
@@ -249,6 +251,14 @@ def main():
     status = 0
     if not covers:
         print("FAIL: no cover points in the coverage data")
+        status = 1
+    for path, count in sorted(cover_counts.items()):
+        if count == 0:
+            print(f"FAIL: no cover points of {path} in the coverage data")
+            status = 1
+    missed = sum(1 for c in covers.values() if c == 0)
+    if missed:
+        print(f"FAIL: {missed} test plan cover points missed")
         status = 1
     if line_pct < args.min_line:
         print(f"FAIL: line coverage {line_pct:.1f}% below {args.min_line:.0f}%")
