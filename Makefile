@@ -15,7 +15,7 @@ include tools/tools.mk
 # Units whose mutants run in CI: those whose own tests pass
 MUTANT_UNITS ?= regs idx split gather rob reduce arith merge post out update
 
-.PHONY: all lint lint-verilator lint-slang test elab coverage formal deep-bag mutants model synth pnr print-sim clean
+.PHONY: all lint lint-verilator lint-slang test elab coverage formal deep-bag mutants model synth pnr print-sim print-tools clean
 
 all: lint test elab
 
@@ -30,7 +30,12 @@ build_f = $(if $(filter train_%,$(1)),$(TRAIN_F),$(RTL_F))
 ALL_BUILDS := $(BUILDS) $(TRAIN_BUILDS)
 CHECK_JOBS ?= $(shell n=$$(nproc); [ $$n -gt 4 ] && n=4; echo $$n)
 
-lint: lint-verilator lint-slang
+# Both linters on one build per job, so that each build is read once per stage
+lint:
+	@$(MAKE) -s -j$(CHECK_JOBS) $(addprefix lint-build-,$(ALL_BUILDS))
+
+lint-build-%:
+	@$(MAKE) -s lint-verilator-$* lint-slang-$*
 
 lint-verilator:
 	@$(MAKE) -s -j$(CHECK_JOBS) $(addprefix lint-verilator-,$(ALL_BUILDS))
@@ -63,11 +68,11 @@ elab-%:
 
 # Line, branch and cover point coverage of the top-level tests
 coverage: $(PY)
-	PY=$(PY) bash dv/coverage/run.sh
+	PY=$(PY) $(if $(COV_JOBS),COV_JOBS=$(COV_JOBS)) bash dv/coverage/run.sh
 
 # Formal proofs at small sizes
 formal:
-	bash formal/run.sh
+	$(if $(FORMAL_JOBS),FORMAL_JOBS=$(FORMAL_JOBS)) bash formal/run.sh
 
 # Merge unit run of one bag of 2^24 indices
 deep-bag:
@@ -75,10 +80,14 @@ deep-bag:
 
 # One-line RTL faults on copies of the tree
 mutants: $(PY)
-	MUTANT_UNITS='$(MUTANT_UNITS)' bash dv/mutants/run.sh
+	MUTANT_UNITS='$(MUTANT_UNITS)' $(if $(MUTANT_JOBS),MUTANT_JOBS=$(MUTANT_JOBS)) bash dv/mutants/run.sh
 
 print-sim:
 	@echo '$(SIM_CMD)'
+
+# Commands of the flow's own tools that the checks run
+print-tools:
+	@echo '$(firstword $(SIM_CMD)) $(firstword $(ELAB_CMD))'
 
 # Ordering models, outside CI
 model:
