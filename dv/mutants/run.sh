@@ -6,8 +6,8 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 units=${MUTANT_UNITS:-all}
 ids=${MUTANT_IDS:-all}
-limit=${MUTANT_TIMEOUT:-900}
-jobs=${MUTANT_JOBS:-4}
+limit=${MUTANT_TIMEOUT:-1800}
+jobs=${MUTANT_JOBS:-$(nproc)}
 root=$PWD
 work=$root/${MUTANT_WORK:-build/mutants}
 python=$root/build/venv/bin/python
@@ -15,15 +15,20 @@ sim=$(make -s -C "$root" print-sim)
 rm -rf "$work/results"
 mkdir -p "$work/results" "$work/bin"
 
-# Wrap timeout to record how each timed run in a test script ends. A run stopped by its
-# wall-clock limit is no kill, so only a run that fails on its own counts. The wrapped runs stay
-# in the process group of their test, so that the whole test can be stopped at once.
+# Wrap timeout to record how each timed run in a test script ends. The testbenches stop a hung
+# run with their own cycle watchdogs, so the script's wall-clock limit is raised to the mutant's
+# limit, which is only a safety net: a run stopped by it is no kill, and neither is a run ended
+# by a signal. The wrapped runs stay in the process group of their test, so that the whole test
+# can be stopped at once.
 real_timeout=$(command -v timeout)
-printf '%s\n' '#!/usr/bin/env bash' \
-  "\"$real_timeout\" --foreground \"\$@\"" \
-  'status=$?' \
-  '[ "$status" -ne 0 ] && [ -n "${MUTANT_RUNS:-}" ] && echo "$status $*" >> "$MUTANT_RUNS"' \
-  'exit "$status"' > "$work/bin/timeout"
+cat > "$work/bin/timeout" <<WRAP
+#!/usr/bin/env bash
+[[ \$1 =~ ^[0-9.]+[smhd]?$ ]] && shift
+"$real_timeout" --foreground "$limit" "\$@"
+status=\$?
+[ "\$status" -ne 0 ] && [ -n "\${MUTANT_RUNS:-}" ] && echo "\$status \$*" >> "\$MUTANT_RUNS"
+exit "\$status"
+WRAP
 chmod +x "$work/bin/timeout"
 
 run_one() {
@@ -71,10 +76,10 @@ run_one() {
     CUR_BUILD_DIR="$copy/build/dv" exec "$real_timeout" "$limit" "${cmd[@]}" > "$copy/test.log" 2>&1) &
   test_pid=$!
 
-  # Stop the test at its first failing run, which is already a kill. Timeout leads a process
-  # group of its own, which holds the test script and its simulations.
+  # Stop the test at its first run that fails on its own, which is already a kill. Timeout leads
+  # a process group of its own, which holds the test script and its simulations.
   while kill -0 "$test_pid" 2> /dev/null; do
-    if [ -f "$copy/runs" ] && grep -qv '^124 ' "$copy/runs"; then
+    if [ -f "$copy/runs" ] && awk '$1 >= 1 && $1 <= 123 { found = 1 } END { exit !found }' "$copy/runs"; then
       kill -TERM -- "-$test_pid" 2> /dev/null
       break
     fi
@@ -82,26 +87,44 @@ run_one() {
   done
   wait "$test_pid"
   local status=$?
-  echo "$((SECONDS - start))" > "$result.seconds"
+  local cpu
+  cpu=$(awk -v hz="$(getconf CLK_TCK)" '{printf "%.0f", ($16 + $17) / hz}' "/proc/$BASHPID/stat")
+  echo "$((SECONDS - start)) $cpu" > "$result.seconds"
 
-  # Sort a failure into a kill or a time-out
-  local failed_runs=0 timed_runs=0
+  # Sort the ending. A kill is a run that failed on its own; a run cut off by the wall-clock
+  # safety net or ended by a signal is no kill.
+  local own_failures=0 cut_off=0
   if [ -f "$copy/runs" ]; then
-    failed_runs=$(grep -vc '^124 ' "$copy/runs")
-    timed_runs=$(grep -c '^124 ' "$copy/runs")
+    own_failures=$(awk '$1 >= 1 && $1 <= 123' "$copy/runs" | wc -l)
+    cut_off=$(awk '$1 < 1 || $1 > 123' "$copy/runs" | wc -l)
   fi
-  if grep -q "simulator timed out" "$copy/test.log"; then
-    timed_runs=$((timed_runs + 1))
+  if grep -qE "simulator timed out|exit code (-[0-9]+|1(2[89]|[3-9][0-9])|2[0-9][0-9])," "$copy/test.log"; then
+    cut_off=$((cut_off + 1))
   fi
-  if [ "$status" -ne 0 ] && [ "$failed_runs" -eq 0 ] && { [ "$status" -eq 124 ] || [ "$timed_runs" -gt 0 ]; }; then
-    echo "survived" > "$result"
-    echo "$id: SURVIVED $file:$line $operator against $test (wall-clock time-out, no kill)"
-  elif [ "$status" -ne 0 ]; then
-    echo "killed" > "$result"
-    echo "$id: killed $file:$line $operator by $test"
-  else
+  if [ "$status" -eq 0 ]; then
     echo "survived" > "$result"
     echo "$id: SURVIVED $file:$line $operator against $test"
+  elif [ "$own_failures" -gt 0 ]; then
+    echo "killed" > "$result"
+    echo "$id: killed $file:$line $operator by $test ($((SECONDS - start)) s)"
+  elif [ "$cut_off" -gt 0 ] || [ "$status" -eq 124 ] || [ "$status" -ge 128 ]; then
+    echo "survived" > "$result"
+    echo "$id: SURVIVED $file:$line $operator against $test (cut off by the wall-clock limit or a signal, no kill)"
+  else
+    echo "killed" > "$result"
+    echo "$id: killed $file:$line $operator by $test ($((SECONDS - start)) s)"
+  fi
+}
+
+# Prove an equivalent mutant equal to the original
+run_equiv() {
+  local id=$1
+  if bash dv/mutants/equiv.sh "$id" > "$work/results/$id.log" 2>&1; then
+    echo "equivalent" > "$work/results/$id"
+    echo "$id: proved equivalent"
+  else
+    echo "survived" > "$work/results/$id"
+    echo "$id: SURVIVED (equivalence not proved, see $work/results/$id.log)"
   fi
 }
 
@@ -112,30 +135,26 @@ while IFS=$'\t' read -r id unit file line kind operator old new test; do
   if [ "$ids" != all ] && ! grep -qw "$id" <<< "$ids"; then
     continue
   fi
-  if grep -qx "$id" dv/mutants/equivalent.txt 2>/dev/null; then
-    if bash dv/mutants/equiv.sh "$id" > "$work/results/$id.log" 2>&1; then
-      echo "equivalent" > "$work/results/$id"
-      echo "$id: proved equivalent"
-    else
-      echo "survived" > "$work/results/$id"
-      echo "$id: SURVIVED (equivalence not proved, see $work/results/$id.log)"
-    fi
-    continue
-  fi
-  if grep -q "^$id"$'\t' dv/mutants/waivers.tsv 2>/dev/null; then
+  equivalent=0
+  grep -qx "$id" dv/mutants/equivalent.txt 2>/dev/null && equivalent=1
+  if [ "$equivalent" -eq 0 ] && grep -q "^$id"$'\t' dv/mutants/waivers.tsv 2>/dev/null; then
     echo "waived" > "$work/results/$id"
     echo "$id: waived, with its reason in dv/mutants/waivers.tsv"
     continue
   fi
-  if [ "$units" != all ] && ! grep -qw "$unit" <<< "$units"; then
+  if [ "$equivalent" -eq 0 ] && [ "$units" != all ] && ! grep -qw "$unit" <<< "$units"; then
     continue
   fi
-  run_one "$id" "$file" "$line" "$operator" "$old" "$new" "$test" &
-  running=$((running + 1))
   if [ "$running" -ge "$jobs" ]; then
     wait -n
     running=$((running - 1))
   fi
+  if [ "$equivalent" -eq 1 ]; then
+    run_equiv "$id" < /dev/null &
+  else
+    run_one "$id" "$file" "$line" "$operator" "$old" "$new" "$test" < /dev/null &
+  fi
+  running=$((running + 1))
 done < "$table"
 wait
 
@@ -145,4 +164,5 @@ broken=$(grep -lxE 'gone|broken' "$work"/results/m[0-9][0-9] 2>/dev/null | wc -l
 waived=$(grep -lx waived "$work"/results/m[0-9][0-9] 2>/dev/null | wc -l)
 equivalent=$(grep -lx equivalent "$work"/results/m[0-9][0-9] 2>/dev/null | wc -l)
 echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $waived waived, $broken not built or line gone"
+echo "mutants: $(cat "$work"/results/*.seconds 2>/dev/null | awk '{ cpu += $2 } END { printf "%d", cpu }') s of processor time in the test runs"
 [ "$survived" -eq 0 ] && [ "$killed" -gt 0 ] && [ "$waived" -le 2 ]
