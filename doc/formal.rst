@@ -15,8 +15,9 @@ two ways:
   concurrent assertion.
 
 You run the proofs with ``make formal`` (``formal/run.sh``). The script runs
-four tasks at a time (set ``FORMAL_JOBS`` to change it), prints one ``PASS``
-or ``FAIL`` line per task with its kind and depth, and fails on any failed,
+one task per core (set ``FORMAL_JOBS`` to change it) and starts the longest
+tasks first. It prints one ``PASS`` or ``FAIL`` line per task with its kind,
+depth, wall-clock time and processor time, and fails on any failed,
 undecided or missing proof and on a missing tool. Work folders and logs go to
 ``build/formal/``.
 

@@ -4,8 +4,15 @@ set -u
 cd "$(dirname "$0")/.."
 
 out=build/formal
-jobs=${FORMAL_JOBS:-4}
+jobs=${FORMAL_JOBS:-$(nproc)}
 mkdir -p "$out"
+
+# Start the longest tasks first, so that the last one to finish starts at once. The list is in
+# order of processor time, and a task not in it starts after these, in file order.
+longest_first="split_credit:grant merge_order:order merge_order:bags merge_deep:cover
+  merge_order:cover merge_deep:deep split_credit:cover split_credit:slots merge_order:good
+  merge_order:credit merge_order:token hazard_own:order split_credit:order hazard_own:own
+  split_credit:credit hazard_own:cover"
 
 # Check the tools first, because a proof that cannot run has failed
 missing=0
@@ -32,35 +39,54 @@ describe() {
   esac
 }
 
-# Run one task and leave its verdict next to its log
+# Run one task and leave its verdict, wall time and processor time next to its log
 run_task() {
-  local name=$1 task=$2 log=$out/$1_$2.log start rc
+  local name=$1 task=$2 log=$out/$1_$2.log start rc cpu
   start=$(date +%s)
   (cd formal && sby -f -d "../$out/${name}_$task" "$name.sby" "$task") >"$log" 2>&1
   rc=$?
-  echo "$rc $(($(date +%s) - start))" >"$out/${name}_$task.rc"
+  cpu=$(awk -v hz="$(getconf CLK_TCK)" '{printf "%.0f", ($16 + $17) / hz}' "/proc/$BASHPID/stat")
+  echo "$rc $(($(date +%s) - start)) $cpu" >"$out/${name}_$task.rc"
 }
 
-# Start every task, a few at a time
-tasks=()
+# List every task, then put the long ones first
+all=()
 for file in formal/*.sby; do
   name=$(basename "$file" .sby)
   for task in $(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^ *$/d;p}' "$file"); do
-    rm -f "$out/${name}_$task.rc"
-    tasks+=("$name $task")
-    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
-      sleep 5
-    done
-    echo "formal: $name $task started ($(describe "$file" "$task"))"
-    run_task "$name" "$task" &
+    all+=("$name:$task")
   done
+done
+tasks=()
+for entry in $longest_first; do
+  [[ " ${all[*]} " == *" $entry "* ]] && tasks+=("$entry")
+done
+for entry in "${all[@]}"; do
+  [[ " ${tasks[*]} " == *" $entry "* ]] || tasks+=("$entry")
+done
+
+# Start every task, a few at a time
+running=0
+for entry in "${tasks[@]}"; do
+  name=${entry%%:*}
+  task=${entry#*:}
+  rm -f "$out/${name}_$task.rc"
+  if [ "$running" -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+  echo "formal: $name $task started ($(describe "formal/$name.sby" "$task"))"
+  run_task "$name" "$task" &
+  running=$((running + 1))
 done
 wait
 
 # Report each task
 failed=0
+total_cpu=0
 for entry in "${tasks[@]}"; do
-  read -r name task <<<"$entry"
+  name=${entry%%:*}
+  task=${entry#*:}
   log=$out/${name}_$task.log
   kind=$(describe "formal/$name.sby" "$task")
   if [ ! -f "$out/${name}_$task.rc" ]; then
@@ -68,15 +94,17 @@ for entry in "${tasks[@]}"; do
     failed=1
     continue
   fi
-  read -r rc seconds <"$out/${name}_$task.rc"
+  read -r rc seconds cpu <"$out/${name}_$task.rc"
+  total_cpu=$((total_cpu + cpu))
   if [ "$rc" -eq 0 ] && grep -q "DONE (PASS" "$log"; then
-    echo "PASS: $name $task: $kind, $seconds s"
+    echo "PASS: $name $task: $kind, $seconds s, $cpu s of processor time"
   else
     echo "FAIL: $name $task: $kind, exit $rc, $seconds s, log $log"
     grep -E "failed assertion|[Uu]nreached cover|ERROR|Error" "$log" | head -5 | sed 's/^/  /'
     failed=1
   fi
 done
+echo "formal: ${#tasks[@]} tasks, $total_cpu s of processor time"
 
 if [ "$failed" -ne 0 ]; then
   echo "FAIL: formal"
