@@ -41,11 +41,12 @@ describe() {
 
 # Run one task and leave its verdict, wall time and processor time next to its log
 run_task() {
-  local name=$1 task=$2 log=$out/$1_$2.log start rc cpu
+  local name=$1 task=$2 log=$out/$1_$2.log start rc cpu stat
   start=$(date +%s)
   (cd formal && sby -f -d "../$out/${name}_$task" "$name.sby" "$task") >"$log" 2>&1
   rc=$?
-  cpu=$(awk -v hz="$(getconf CLK_TCK)" '{printf "%.0f", ($16 + $17) / hz}' "/proc/$BASHPID/stat")
+  read -ra stat < "/proc/$BASHPID/stat"
+  cpu=$(((stat[15] + stat[16]) / $(getconf CLK_TCK)))
   echo "$rc $(($(date +%s) - start)) $cpu" >"$out/${name}_$task.rc"
 }
 
