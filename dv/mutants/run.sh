@@ -87,8 +87,9 @@ run_one() {
   done
   wait "$test_pid"
   local status=$?
-  local cpu
-  cpu=$(awk -v hz="$(getconf CLK_TCK)" '{printf "%.0f", ($16 + $17) / hz}' "/proc/$BASHPID/stat")
+  local cpu stat
+  read -ra stat < "/proc/$BASHPID/stat"
+  cpu=$(((stat[15] + stat[16]) / $(getconf CLK_TCK)))
   echo "$((SECONDS - start)) $cpu" > "$result.seconds"
 
   # Sort the ending. A kill is a run that failed on its own; a run cut off by the wall-clock
