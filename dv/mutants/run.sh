@@ -135,7 +135,7 @@ run_equiv() {
   fi
 }
 
-echo "mutants: deliberate test bugs of $table, each applied to a copy of the RTL, $jobs at a time"
+echo "mutants: the faults of $table, each applied to a copy of the RTL, $jobs at a time"
 running=0
 seen=" "
 while IFS=$'\t' read -r id unit file line kind operator old new test; do
