@@ -24,10 +24,6 @@ module cur_idx_bwd #(
 
   import cur_pkg::*;
 
-  // Only a few descriptor fields are read here
-  /* verilator lint_off UNUSEDSIGNAL */
-  /* verilator lint_off PINCONNECTEMPTY */
-
   localparam int unsigned Streams = 2;
   localparam int unsigned DataBeats = 128;
   localparam int unsigned DataAddrW = $clog2(DataBeats);
@@ -99,7 +95,10 @@ module cur_idx_bwd #(
   // Expand each bag into its passes
   logic                split_q;
   logic                advance;
+  // Only the fields that shape the passes of a bag are read
+  /* verilator lint_off UNUSEDSIGNAL */
   desc_t               bag_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
   pass_t               g0_pass;
   logic                g0_count;
   logic                g0_weights;
@@ -232,7 +231,10 @@ module cur_idx_bwd #(
       .out_valid_o(pass_valid),
       .out_ready_i(pass_pop),
       .out_data_o (pass),
+      // The walk needs no fill count of the pass queue
+      /* verilator lint_off PINCONNECTEMPTY */
       .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Issue bursts and buffer read data, one issuer per stream
@@ -266,7 +268,10 @@ module cur_idx_bwd #(
         .out_valid_o(span_valid),
         .out_ready_i(span_load),
         .out_data_o (span),
+        // The issuer needs no fill count of its span queue
+        /* verilator lint_off PINCONNECTEMPTY */
         .count_o    ()
+        /* verilator lint_on PINCONNECTEMPTY */
     );
 
     // Size the next burst: at most 16 beats, never across 4 KB
@@ -448,7 +453,10 @@ module cur_idx_bwd #(
   logic   [                   1:0] weight_lane_q;
   logic   [              LenW-1:0] pos_q;
   logic   [              LenW-1:0] left_q;
+  // The walk reads only the lane, weight and padding fields
+  /* verilator lint_off UNUSEDSIGNAL */
   desc_t                           pass_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                            pass_reads;
   logic                            pass_weights;
   logic   [                   1:0] index_lane;
@@ -565,7 +573,10 @@ module cur_idx_bwd #(
   end
 
   // Count the bag's positions that are not padding, and note the first failed one
+  // Only the pooling mode is read at the counting stage
+  /* verilator lint_off UNUSEDSIGNAL */
   desc_t            s1_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic             s1_mean;
   logic  [LenW-1:0] count_q;
   logic  [LenW-1:0] count_next;
@@ -644,9 +655,6 @@ module cur_idx_bwd #(
       .out_data_o (bwd_o),
       .count_o    (out_count)
   );
-
-  /* verilator lint_on PINCONNECTEMPTY */
-  /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
   a_out_room :
