@@ -225,7 +225,9 @@ module cur_update #(
   end
 
   // Compute row and state addresses. The row multiply takes 16x8 partial products, then 16x16
-  // products, then the cross terms and the full product.
+  // products, then the cross terms and the full product. The stride is taken from the job table a
+  // cycle ahead, with the claim, to keep the table select out of the partial products.
+  logic   [      31:0]                 stride_q;
   logic   [Stages-1:0]                 pipe_valid_q;
   logic   [Stages-1:0][HazW-1:0]       pipe_entry_q;
   claim_t [Stages-1:0]                 pipe_claim_q;
@@ -248,13 +250,14 @@ module cur_update #(
   always_ff @(posedge clk_i) begin
     pipe_entry_q[0] <= claim_entry;
     pipe_claim_q[0] <= claim;
+    stride_q        <= desc.row_stride;
     for (int s = 1; s < Stages; s++) begin
       pipe_entry_q[s] <= pipe_entry_q[s-1];
       pipe_claim_q[s] <= pipe_claim_q[s-1];
     end
     for (int h = 0; h < 2; h++) begin
       for (int q = 0; q < 4; q++) begin
-        part_q[h][q] <= 24'(pipe_claim_q[0].index[16*h+:16]) * 24'(desc.row_stride[8*q+:8]);
+        part_q[h][q] <= 24'(pipe_claim_q[0].index[16*h+:16]) * 24'(stride_q[8*q+:8]);
       end
     end
     for (int h = 0; h < 2; h++) begin
