@@ -92,11 +92,14 @@ module cur_fp_add (
 
   // Subtract early on the near path, where the exponents differ by at most one and
   // cancellation can be deep, so that its leading zeros are counted beside the far add.
-  logic [ExtW-1:0] near_lesser;
+  // Both alignments are subtracted, and the exponent difference only selects.
+  logic [SumW-1:0] near_difference_even;
+  logic [SumW-1:0] near_difference_odd;
   logic [SumW-1:0] near_difference;
 
-  assign near_lesser = {s1_lesser_man, 3'b000} >> s1_shift[0];
-  assign near_difference = {1'b0, s1_greater_man, 3'b000} - {1'b0, near_lesser};
+  assign near_difference_even = {1'b0, s1_greater_man, 3'b000} - {1'b0, s1_lesser_man, 3'b000};
+  assign near_difference_odd = {1'b0, s1_greater_man, 3'b000} - {2'b00, s1_lesser_man, 2'b00};
+  assign near_difference = s1_shift[0] ? near_difference_odd : near_difference_even;
 
   logic            s2_special;
   logic [    31:0] s2_special_value;
@@ -125,14 +128,18 @@ module cur_fp_add (
   end
 
   // Add, and pick the normalizing shift of either path
+  logic [SumW-1:0] total;
+  logic [SumW-1:0] difference;
   logic [SumW-1:0] sum;
   logic [ LzW-1:0] near_leading;
   logic [ LzW-1:0] near_shift;
   logic            far_shift;
   logic [ LzW-1:0] left_shift;
 
-  assign sum = s2_subtract ? ({1'b0, s2_greater} - {1'b0, s2_lesser}) :
-      ({1'b0, s2_greater} + {1'b0, s2_lesser});
+  // Add and subtract side by side, so that the operation only selects the result
+  assign total = {1'b0, s2_greater} + {1'b0, s2_lesser};
+  assign difference = {1'b0, s2_greater} - {1'b0, s2_lesser};
+  assign sum = s2_subtract ? difference : total;
 
   always_comb begin
     near_leading = LzW'(SumW);
@@ -150,11 +157,23 @@ module cur_fp_add (
   assign far_shift = !sum[SumW-2] && (s2_exp != ExpW'(1));
   assign left_shift = s2_near ? near_shift : LzW'(far_shift);
 
+  // Prepare the exponent of each normalization, so that the last stage only selects
+  logic [ExpW+1:0] exp_up;
+  logic [ExpW+1:0] exp_less;
+  logic [ExpW+1:0] exp_kept;
+  logic [ExpW+1:0] exp_down;
+
+  assign exp_up   = {2'b00, s2_exp} + 1'b1;
+  assign exp_less = {2'b00, s2_exp} - 1'b1;
+  assign exp_kept = s2_near ? ({2'b00, s2_exp} - (ExpW + 2)'(near_shift)) : {2'b00, s2_exp};
+  assign exp_down = (far_shift && !s2_near) ? exp_less : exp_kept;
+
   logic            s3_special;
   logic [    31:0] s3_special_value;
   logic            s3_sign;
   logic            s3_zero_sign;
-  logic [ExpW-1:0] s3_exp;
+  logic [ExpW+1:0] s3_exp_up;
+  logic [ExpW+1:0] s3_exp_down;
   logic [SumW-1:0] s3_sum;
   logic [ LzW-1:0] s3_left_shift;
 
@@ -164,7 +183,8 @@ module cur_fp_add (
       s3_special_value <= s2_special_value;
       s3_sign          <= s2_sign;
       s3_zero_sign     <= s2_both_negative;
-      s3_exp           <= s2_exp;
+      s3_exp_up        <= exp_up;
+      s3_exp_down      <= exp_down;
       s3_sum           <= sum;
       s3_left_shift    <= left_shift;
     end
@@ -184,10 +204,10 @@ module cur_fp_add (
     if (s3_sum[SumW-1]) begin
       // Shift a carry out back down, folding the lost bit into sticky
       normalized = {1'b0, s3_sum[SumW-1:2], s3_sum[1] | s3_sum[0]};
-      exp_norm   = {2'b00, s3_exp} + 1'b1;
+      exp_norm   = s3_exp_up;
     end else begin
       normalized = s3_sum << s3_left_shift;
-      exp_norm   = {2'b00, s3_exp} - (ExpW + 2)'(s3_left_shift);
+      exp_norm   = s3_exp_down;
     end
     sticky_out = normalized[1] | normalized[0];
   end
