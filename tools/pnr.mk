@@ -7,7 +7,10 @@ PNR_CONFIG  ?= syn/pnr/config.mk
 PNR_TARGET  ?= finish
 PNR_THREADS ?= 3
 
-# Command put in front of the flow, such as a lock and a core mask
+# Late derate of synthesis alone, as room for what layout loses against the estimate
+PNR_SYNTH_DERATE ?= 1.05
+
+# Command put in front of the flow step, such as a lock and a core mask
 PNR_WRAP ?=
 
 PNR_SYNTH_OUT   = $(PNR_OUT)/synth
@@ -19,7 +22,7 @@ PNR_FLOW_VARS   = DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(P
 
 # Synthesis with the inner stages kept for the equivalence checker
 PNR_SYNTH_RUN = rm -rf $(PNR_SYNTH_OUT) && mkdir -p $(PNR_SYNTH_OUT) && \
-  { SYNTH_THREADS=$(PNR_THREADS) SYNTH_STAGES=$(PNR_SYNTH_OUT)/stages \
+  { SYNTH_THREADS=$(PNR_THREADS) SYNTH_STAGES=$(PNR_SYNTH_OUT)/stages SYNTH_LATE_DERATE=$(PNR_SYNTH_DERATE) \
     $(SYNTH) tools/synth.tcl $(PNR_TOP) $(call build_f,$(PNR_BUILD)) $(PNR_SYNTH_OUT) syn/builds/$(PNR_TOP).sv 2>&1; \
     echo $$? > $(PNR_SYNTH_OUT)/status; } > $(PNR_SYNTH_OUT)/synth.log && \
   grep 'FLOW-04[0246]' $(PNR_SYNTH_OUT)/synth.log; \
@@ -30,7 +33,7 @@ PNR_FLOW_RUN = rm -rf $(addprefix $(abspath $(PNR_OUT))/,results logs reports ob
   mkdir -p $(PNR_RESULTS) && \
   cp -p $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v && \
   cp -p syn/constraints.sdc $(PNR_RESULTS)/1_2_yosys.sdc && \
-  $(PNR_WRAP) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile $(PNR_FLOW_VARS) \
+  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile $(PNR_FLOW_VARS) \
     -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc $(PNR_TARGET) \
     > $(PNR_OUT)/flow.log 2>&1
 
