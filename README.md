@@ -112,11 +112,22 @@ test or make target that measured it.
 | Line and branch coverage of the RTL, default, reduced and training builds | 90% each | 99.4% lines, 98.5% branches, 144 of 144 cover points (inference 119, training 25) | `make coverage` |
 | Clock of the default inference build, ASAP7 slow corner, synthesis estimate | 575 MHz (1,739 ps) | met with 15 ps of slack (2.24 million cells) | `make synth` |
 | Clock of the default training build, ASAP7 slow corner, synthesis estimate | 575 MHz (1,739 ps) | met with 4 ps of slack (2.86 million cells) | `make synth SYNTH_TOP=cur_build_train_default` |
+| Clock of the reduced training build, ASAP7 slow corner, synthesis estimate under a 5% late derate | 575 MHz (1,739 ps) | met with 23 ps of slack (1.14 million cells) | `make pnr-synth PNR_BUILD=train_reduced` |
+| Layout of the update unit's sum of squares alone (`cur_update_sum`), ASAP7 slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup 172 ps (WC) and 905 ps (BC), hold 37 ps (WC) and 16 ps (BC), 0 unrouted nets, 0 violations, 65,182 cells | `make pnr-layout PNR_TOP=cur_update_sum` |
 
 ## Known issues
 
 - `make pnr` (place and route of the reduced build, equivalence of the routed netlist, and the
   gate-level test started from X) has not been set up or run.
+- The reduced training build synthesizes to 1.14 million cells and has not been laid out whole.
+  Its training units are laid out one at a time instead, from the same configuration and
+  constraints, with every unit port under the constraints' port budgets. You synthesize a unit
+  with `make synth SYNTH_TOP=<unit> SYNTH_SOURCES= SYNTH_F=rtl/cur_sls_train.f
+  SYNTH_OUT=build/pnr/<unit>/synth` (set `SYNTH_STAGES=build/pnr/<unit>/synth/stages` to keep
+  the stages for the equivalence check) and lay it out with `make pnr-layout PNR_TOP=<unit>`.
+  Only `cur_update_sum` has been routed so far. The rest of the update unit, the write port,
+  the equivalence of the routed netlists and the gate-level run of the training build have not
+  been run.
 - `make synth` meets the clock by an estimate of the layout, with 15 ps (inference) and 4 ps
   (training) to spare. Hold timing is not checked before layout, and `make synth` is not part
   of CI. The two figures were measured on the tree before the last changes to the one-way
