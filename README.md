@@ -125,9 +125,14 @@ test or make target that measured it.
   with `make synth SYNTH_TOP=<unit> SYNTH_SOURCES= SYNTH_F=rtl/cur_sls_train.f
   SYNTH_OUT=build/pnr/<unit>/synth` (set `SYNTH_STAGES=build/pnr/<unit>/synth/stages` to keep
   the stages for the equivalence check) and lay it out with `make pnr-layout PNR_TOP=<unit>`.
-  Only `cur_update_sum` has been routed so far. The rest of the update unit, the write port,
-  the equivalence of the routed netlists and the gate-level run of the training build have not
-  been run.
+  Only `cur_update_sum` has been routed clean (table above). `cur_update_ctl_front` met setup
+  and hold after global routing, but detailed routing left 1,241 router DRC violations (82 of
+  them shorts), nearly all on M4 and within 40 um of the edge of its 148 um die, which carries
+  4,860 port pins. `cur_update_grad` and `cur_out_axi` stop at pin placement, because their
+  6,211 and 6,301 port pins exceed the 5,692 and 4,820 positions on the die that the
+  configuration's 50% utilization gives. Most of these pins are the job table, which is not a
+  port inside the whole build. The other update units, the equivalence of the routed netlists
+  and the gate-level run of the training build have not been run.
 - `make synth` meets the clock by an estimate of the layout, with 15 ps (inference) and 4 ps
   (training) to spare. Hold timing is not checked before layout, and `make synth` is not part
   of CI. The two figures were measured on the tree before the last changes to the one-way
