@@ -114,6 +114,7 @@ test or make target that measured it.
 | Clock of the default training build, ASAP7 slow corner, synthesis estimate | 575 MHz (1,739 ps) | met with 4 ps of slack (2.86 million cells) | `make synth SYNTH_TOP=cur_build_train_default` |
 | Clock of the reduced training build, ASAP7 slow corner, synthesis estimate under a 5% late derate | 575 MHz (1,739 ps) | met with 23 ps of slack (1.14 million cells) | `make pnr-synth PNR_BUILD=train_reduced` |
 | Layout of the update unit's sum of squares alone (`cur_update_sum`), ASAP7 slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup 172 ps (WC) and 905 ps (BC), hold 37 ps (WC) and 16 ps (BC), 0 unrouted nets, 0 violations, 65,182 cells | `make pnr-layout PNR_TOP=cur_update_sum` |
+| Layout of the training write port alone (`cur_out_axi`) at 20% core utilization, ASAP7 slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup 91 ps (WC) and 780 ps (BC), hold 48 ps (WC) and 12 ps (BC), 0 unrouted nets, 0 violations, 55,137 cells | `make pnr-layout PNR_TOP=cur_out_axi CORE_UTILIZATION=20` |
 
 ## Known issues
 
@@ -125,14 +126,17 @@ test or make target that measured it.
   with `make synth SYNTH_TOP=<unit> SYNTH_SOURCES= SYNTH_F=rtl/cur_sls_train.f
   SYNTH_OUT=build/pnr/<unit>/synth` (set `SYNTH_STAGES=build/pnr/<unit>/synth/stages` to keep
   the stages for the equivalence check) and lay it out with `make pnr-layout PNR_TOP=<unit>`.
-  Only `cur_update_sum` has been routed clean (table above). `cur_update_ctl_front` met setup
-  and hold after global routing, but detailed routing left 1,241 router DRC violations (82 of
-  them shorts), nearly all on M4 and within 40 um of the edge of its 148 um die, which carries
-  4,860 port pins. `cur_update_grad` and `cur_out_axi` stop at pin placement, because their
-  6,211 and 6,301 port pins exceed the 5,692 and 4,820 positions on the die that the
-  configuration's 50% utilization gives. Most of these pins are the job table, which is not a
-  port inside the whole build. The other update units, the equivalence of the routed netlists
-  and the gate-level run of the training build have not been run.
+  Only `cur_update_sum` and `cur_out_axi` have been routed clean (table above).
+  `cur_update_ctl_front` met setup and hold after global routing, but detailed routing left
+  1,241 router DRC violations (82 of them shorts), nearly all on M4 and within 40 um of the edge
+  of its 148 um die, which carries 4,860 port pins. `cur_update_grad` and `cur_out_axi` stop at
+  pin placement, because their 6,211 and 6,301 port pins exceed the 5,692 and 4,820 positions on
+  the die that the configuration's 50% utilization gives. Most of these pins are the job table,
+  which is not a port inside the whole build. At 20% utilization (`CORE_UTILIZATION=20` on the
+  make command line) `cur_out_axi` routed clean, and `cur_update_grad` met setup after global
+  routing but was left with unrouted nets and 1,586 router DRC violations (199 of them shorts).
+  The other update units, the equivalence of the routed netlists and the gate-level run of the
+  training build have not been run.
 - `make synth` meets the clock by an estimate of the layout, with 15 ps (inference) and 4 ps
   (training) to spare. Hold timing is not checked before layout, and `make synth` is not part
   of CI. The two figures were measured on the tree before the last changes to the one-way
