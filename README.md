@@ -125,6 +125,9 @@ test or make target that measured it.
 | Line and branch coverage of the RTL, default, reduced and training builds | 90% each | 99.4% lines, 98.5% branches, 144 of 144 cover points (inference 119, training 25) | `make coverage` |
 | Clock of the default inference build, ASAP7 slow corner, synthesis estimate | 575 MHz (1,739 ps) | met with 15 ps of slack (2.24 million cells) | `make synth` |
 | Clock of the default training build, ASAP7 slow corner, synthesis estimate | 575 MHz (1,739 ps) | met with 4 ps of slack (2.86 million cells) | `make synth SYNTH_TOP=cur_build_train_default` |
+| Clock of the reduced training build, ASAP7 slow corner, synthesis estimate under a 5% late derate | 575 MHz (1,739 ps) | met with 23 ps of slack (1.14 million cells) | `make pnr-synth PNR_BUILD=train_reduced` |
+| Layout of the update unit's sum of squares alone (`cur_update_sum`), ASAP7 slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup 172 ps (WC) and 905 ps (BC), hold 37 ps (WC) and 16 ps (BC), 0 unrouted nets, 0 violations, 65,182 cells | `make pnr-layout PNR_TOP=cur_update_sum` |
+| Layout of the training write port alone (`cur_out_axi`) at 20% core utilization, ASAP7 slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup 91 ps (WC) and 780 ps (BC), hold 48 ps (WC) and 12 ps (BC), 0 unrouted nets, 0 violations, 55,137 cells | `make pnr-layout PNR_TOP=cur_out_axi CORE_UTILIZATION=20` |
 
 ## Layout
 
@@ -193,6 +196,23 @@ routing with `DETAILED_ROUTE_END_ITERATION=6`. The reduced training build is not
   was stopped by the machine at 8 GB after five iterations with 10,421 violations left. The
   routed netlist, the equivalence of the routed netlist and the gate-level run of the
   synthesized netlist have therefore not been produced or run by `make pnr`.
+- The reduced training build synthesizes to 1.14 million cells and has not been laid out whole.
+  Its training units are laid out one at a time instead, from the same configuration and
+  constraints, with every unit port under the constraints' port budgets. You synthesize a unit
+  with `make synth SYNTH_TOP=<unit> SYNTH_SOURCES= SYNTH_F=rtl/cur_sls_train.f
+  SYNTH_OUT=build/pnr/<unit>/synth` (set `SYNTH_STAGES=build/pnr/<unit>/synth/stages` to keep
+  the stages for the equivalence check) and lay it out with `make pnr-layout PNR_TOP=<unit>`.
+  Only `cur_update_sum` and `cur_out_axi` have been routed clean (table above).
+  `cur_update_ctl_front` met setup and hold after global routing, but detailed routing left
+  1,241 router DRC violations (82 of them shorts), nearly all on M4 and within 40 um of the edge
+  of its 148 um die, which carries 4,860 port pins. `cur_update_grad` and `cur_out_axi` stop at
+  pin placement, because their 6,211 and 6,301 port pins exceed the 5,692 and 4,820 positions on
+  the die that the configuration's 50% utilization gives. Most of these pins are the job table,
+  which is not a port inside the whole build. At 20% utilization (`CORE_UTILIZATION=20` on the
+  make command line) `cur_out_axi` routed clean, and `cur_update_grad` met setup after global
+  routing but was left with unrouted nets and 1,586 router DRC violations (199 of them shorts).
+  The other update units, the equivalence of the routed netlists and the gate-level run of the
+  training build have not been run.
 - The clock figures of `make synth` (15 ps of slack for inference, 4 ps for training) are
   estimates, because synthesis times the design before layout. Hold timing is checked only
   after layout, by `make pnr`.
