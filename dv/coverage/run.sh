@@ -4,7 +4,8 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 COV_DIR=${COV_DIR:-build/cov}
-COV_BUILDS=${COV_BUILDS:-default reduced train}
+COV_JOBS=${COV_JOBS:-$(nproc)}
+COV_RUNS=${COV_RUNS:-dv/coverage/runs.txt}
 PY=${PY:-python3}
 export COV_DIR
 
@@ -14,8 +15,34 @@ declare -A CONFIG=([default]=CfgDefault [reduced]=CfgReduced [smallest]=CfgSmall
 start=$(date +%s)
 mkdir -p "$COV_DIR"
 
-# Build one binary per build, all at once so that one build's elaboration overlaps another's
-# compile
+# List the runs, longest first: those of the committed list, or with COV_ALL=1 every top-level
+# test on the three coverage builds except the row-hazard stress runs
+runs=()
+if [ "${COV_ALL:-0}" = 1 ]; then
+  # Each skipped run takes over ten minutes on this build and adds no line, branch or cover point
+  # to the other tests. bwd_same_row updates one row one update after another for over 500,000
+  # cycles.
+  skip=" bwd_same_row bwd_parked_full bwd_hash_collide same_row_release "
+  while read -r test builds _; do
+    [[ $skip == *" $test "* ]] && continue
+    for build in ${builds//,/ }; do
+      case $build in default | reduced | train) runs+=("$test $build") ;; esac
+    done
+  done < <("$PY" dv/run_tests.py --list | awk '$1 !~ /\//')
+else
+  while read -r test build _; do
+    runs+=("$test $build")
+  done < <(grep -v '^#' "$COV_RUNS" 2>/dev/null)
+fi
+if [ "${#runs[@]}" -eq 0 ]; then
+  echo "coverage: FAIL, no runs listed"
+  exit 1
+fi
+builds=$(printf '%s\n' "${runs[@]}" | awk '{print $2}' | sort -u)
+echo "coverage: ${#runs[@]} runs on the $(echo $builds | sed 's/ /, /g') builds, $COV_JOBS at a time"
+
+# Build one binary per build. The C++ is compiled without optimization, because the generated
+# code is large and an optimized build costs more processor time than the runs save.
 build_one() {
   local b=$1
   local files=rtl/cur_sls_infer.f
@@ -30,24 +57,24 @@ build_one() {
     cover=dv/coverage/cover_train.sv
   fi
 
-  # Compile without C++ optimization: the generated code is large and a build at -Os takes
-  # about 15 minutes, against a few seconds per test saved
   verilator --binary --timing --assert --coverage-line --coverage-user \
     --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-    --build-jobs "$(nproc)" --output-groups 0 \
+    --build-jobs "$2" --output-groups 0 \
     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     --Mdir "$COV_DIR/$b/obj" -o sim --top-module tb_top $defines \
     -f "$files" -f dv/tb/tb.f $cover >"$COV_DIR/$b/build.log" 2>&1
 }
 
+# Build all at once, sharing the jobs, so that one build's elaboration overlaps another's compile
 declare -A build_pid
-for b in $COV_BUILDS; do
+count=$(echo $builds | wc -w)
+for b in $builds; do
   echo "coverage: building $b"
-  build_one "$b" &
+  build_one "$b" "$(((COV_JOBS + count - 1) / count))" &
   build_pid[$b]=$!
 done
 build_failed=0
-for b in $COV_BUILDS; do
+for b in $builds; do
   if wait "${build_pid[$b]}"; then
     echo "coverage: built $b in $(($(date +%s) - start)) s"
   else
@@ -58,44 +85,50 @@ for b in $COV_BUILDS; do
 done
 [ "$build_failed" -eq 0 ] || exit 1
 
-# Run the top-level tests on the prebuilt binaries. The row-hazard stress runs are left out because
-# each takes over ten minutes on this build and adds no line, branch or cover point to the other
-# tests. bwd_same_row is one of them: its updates of one row run one after another for over
-# 500,000 cycles.
-COV_SKIP=${COV_SKIP-bwd_same_row bwd_parked_full bwd_hash_collide same_row_release}
-build_args=()
-for b in $COV_BUILDS; do build_args+=(--build "$b"); done
-only_args=()
-if [ -n "$COV_SKIP" ] && [[ " ${COV_TEST_ARGS:-} " != *" --only "* ]]; then
-  for t in $("$PY" dv/run_tests.py --list | awk '$1 !~ /\// {print $1}'); do
-    [[ " $COV_SKIP " == *" $t "* ]] || only_args+=(--only "$t")
-  done
-fi
-rm -rf "$COV_DIR/runs"
-echo "coverage: running the top-level tests"
-set +e
-CUR_BUILD_DIR="$COV_DIR/runs" \
-  CUR_SIM='bash dv/coverage/sim.sh "{defines}" {workdir} {seed} {plusargs}' \
-  CUR_SIM_RANDOM_INIT='+verilator+rand+reset+2' \
-  "$PY" dv/run_tests.py --no-unit "${build_args[@]}" "${only_args[@]}" ${COV_TEST_ARGS:-} 2>&1 | tee "$COV_DIR/tests.log"
-tests_status=${PIPESTATUS[0]}
-set -e
+# Run one test on one prebuilt binary
+run_one() {
+  local test=$1 build=$2 log=$COV_DIR/logs/$1.$2.log
+  if CUR_BUILD_DIR="$COV_DIR/runs" \
+    CUR_SIM='bash dv/coverage/sim.sh "{defines}" {workdir} {seed} {plusargs}' \
+    CUR_SIM_RANDOM_INIT='+verilator+rand+reset+2' \
+    "$PY" dv/run_tests.py --no-unit --only "$test" --build "$build" --jobs 1 >"$log" 2>&1; then
+    grep -E "^(PASS|known issue)" "$log" || true
+  else
+    grep -E "^(FAIL|unknown test)" "$log" || tail -3 "$log"
+    echo "coverage: $test on $build failed (log $log)"
+    return 1
+  fi
+}
 
-# Every simulation must have written its coverage data
+# Run the tests, a few at a time
+rm -rf "$COV_DIR/runs" "$COV_DIR/logs"
+mkdir -p "$COV_DIR/runs" "$COV_DIR/logs"
+echo "coverage: running the top-level tests"
+running=0
+tests_failed=0
+for entry in "${runs[@]}"; do
+  if [ "$running" -ge "$COV_JOBS" ]; then
+    wait -n || tests_failed=$((tests_failed + 1))
+    running=$((running - 1))
+  fi
+  run_one $entry &
+  running=$((running + 1))
+done
+while [ "$running" -gt 0 ]; do
+  wait -n || tests_failed=$((tests_failed + 1))
+  running=$((running - 1))
+done
+cat "$COV_DIR"/logs/*.log > "$COV_DIR/tests.log"
+
+# Every listed run must have written its coverage data
 missing=0
-runs=0
-for dir in "$COV_DIR"/runs/*/; do
-  [ -f "$dir/sim.log" ] || continue
-  runs=$((runs + 1))
-  if [ ! -s "$dir/coverage.dat" ]; then
-    echo "coverage: no coverage data from $dir"
+for entry in "${runs[@]}"; do
+  read -r test build <<<"$entry"
+  if [ ! -s "$COV_DIR/runs/$test.$build/coverage.dat" ]; then
+    echo "coverage: no coverage data from $test on $build"
     missing=$((missing + 1))
   fi
 done
-if [ "$runs" -eq 0 ]; then
-  echo "coverage: FAIL, no test ran"
-  exit 1
-fi
 
 # Summarize each variant on its own
 for variant in infer train; do
@@ -108,26 +141,29 @@ for variant in infer train; do
   done
   [ "${#data[@]}" -ne 0 ] || continue
   echo "coverage: $variant variant, ${#data[@]} runs"
+  cover=dv/coverage/cover.sv
+  [ "$variant" = train ] && cover=dv/coverage/cover_train.sv
   verilator_coverage --write "$COV_DIR/merged_$variant.dat" "${data[@]}"
   "$PY" dv/coverage/summary.py "$COV_DIR/merged_$variant.dat" --exclusions dv/coverage/exclusions.txt \
+    --cover-file "$cover" \
     --missed "$COV_DIR/missed_$variant.txt" >"$COV_DIR/summary_$variant.txt" || true
   grep -E "^(total|cover points)" "$COV_DIR/summary_$variant.txt" || true
 done
 
 # Merge both variants and summarize
-echo "coverage: merging $runs runs"
-verilator_coverage --write "$COV_DIR/merged.dat" "$COV_DIR"/runs/*/coverage.dat
-verilator_coverage --write-info "$COV_DIR/coverage.info" "$COV_DIR/merged.dat"
+echo "coverage: merging ${#runs[@]} runs"
 set +e
-"$PY" dv/coverage/summary.py "$COV_DIR/merged.dat" --exclusions dv/coverage/exclusions.txt \
-  --missed "$COV_DIR/missed.txt" | tee "$COV_DIR/summary.txt"
+verilator_coverage --write "$COV_DIR/merged.dat" "$COV_DIR"/runs/*/coverage.dat &&
+  verilator_coverage --write-info "$COV_DIR/coverage.info" "$COV_DIR/merged.dat" &&
+  "$PY" dv/coverage/summary.py "$COV_DIR/merged.dat" --exclusions dv/coverage/exclusions.txt \
+    --missed "$COV_DIR/missed.txt" | tee "$COV_DIR/summary.txt"
 summary_status=${PIPESTATUS[0]}
 set -e
 echo "coverage: $(($(date +%s) - start)) s, report $COV_DIR/summary.txt, uncovered points $COV_DIR/missed.txt"
 
 status=0
-if [ "$tests_status" -ne 0 ]; then
-  echo "coverage: FAIL, some tests failed"
+if [ "$tests_failed" -ne 0 ]; then
+  echo "coverage: FAIL, $tests_failed runs failed"
   status=1
 fi
 if [ "$missing" -ne 0 ]; then

@@ -87,10 +87,16 @@ make model    # Murphi ordering models (outside CI)
 ```
 
 `make test` is the test command. `.ci/run` installs the Python packages into `build/venv`,
-runs lint, elab, test, formal, coverage and mutants, and ends with a line
-`N passed, N failed`. Tests listed in `dv/tests/known_issues.txt` run and report but do not
-fail CI. The tools that run each
+runs lint, elab, test, formal, coverage and mutants side by side, each on a share of the
+cores, and ends with a line `N passed, N failed`. Tests listed in `dv/tests/known_issues.txt`
+run and report but do not fail CI. The tools that run each
 step, and their versions, are listed in `tools/README.rst`.
+
+`make coverage` runs the 37 top-level runs listed in `dv/coverage/runs.txt`, on the default
+and training builds. `dv/coverage/select.py` picked them from the coverage data of all 114
+runs on the default, reduced and training builds (`make coverage COV_ALL=1`), as a cheap set
+that hits every line, branch and cover point that all of them hit. The other runs add only
+run time, and the coverage figures below are the same for both.
 
 ## Measured results
 
@@ -109,7 +115,7 @@ test or make target that measured it.
 | Round-robin over a port's reducers, one reducer with two thirds of the chunks | at least 90% | 98% (reduced build 97%) | `round_robin_ports` |
 | Backward read-modify-writes in flight, distinct rows, 400-cycle memory | at least 64 | 141 | `bwd_inflight` |
 | One bag of 2^24 indices at C = 16 (2^20 chunks) through the merge unit | completes, exact | 4,719,089 cycles | `make deep-bag` (also in `dv/unit/merge`) |
-| Line and branch coverage of the RTL, default, reduced and training builds | 90% each | 99.4% lines, 98.5% branches, 144 of 144 cover points (inference 119, training 25) | `make coverage` |
+| Line and branch coverage of the RTL, the runs of `dv/coverage/runs.txt` on the default and training builds | 90% each | 99.4% lines, 98.5% branches, 144 of 144 cover points (inference 119, training 25) | `make coverage` |
 | Clock of the default inference build, ASAP7 slow corner, synthesis estimate | 575 MHz (1,739 ps) | met with 15 ps of slack (2.24 million cells) | `make synth` |
 | Clock of the default training build, ASAP7 slow corner, synthesis estimate | 575 MHz (1,739 ps) | met with 4 ps of slack (2.86 million cells) | `make synth SYNTH_TOP=cur_build_train_default` |
 
