@@ -41,8 +41,9 @@ fi
 builds=$(printf '%s\n' "${runs[@]}" | awk '{print $2}' | sort -u)
 echo "coverage: ${#runs[@]} runs on the $(echo $builds | sed 's/ /, /g') builds, $COV_JOBS at a time"
 
-# Build one binary per build. The C++ is compiled without optimization, because the generated
-# code is large and an optimized build costs more processor time than the runs save.
+# Build one binary per build, with the C++ compiled without optimization. At -O1 a large
+# generated file took twice the processor time to compile, and what the runs would gain has not
+# been measured.
 build_one() {
   local b=$1
   local files=rtl/cur_sls_infer.f
