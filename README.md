@@ -99,10 +99,17 @@ the run. `make deep-bag` stays out of CI because its point is the length of the 
 (4.7 million cycles, about three processor minutes).
 
 `.ci/run` installs the Python packages into `build/venv`,
-runs lint, elab, test, formal, coverage and mutants, and ends with a line
+runs lint, elab, test, formal, coverage and mutants side by side, each on a share of the
+cores, and ends with a line
 `N passed, N failed`. Tests listed in `dv/tests/known_issues.txt` run and report but do not
 fail CI. The tools that run each
 step, and their versions, are listed in `tools/`.
+
+`make coverage` runs the 37 top-level runs listed in `dv/coverage/runs.txt`, on the default
+and training builds. `dv/coverage/select.py` picked them from the coverage data of all 114
+runs on the default, reduced and training builds (`make coverage COV_ALL=1`), as a cheap set
+that hits every line, branch and cover point that all of them hit. The other runs add only
+run time, and the coverage figures below are the same for both.
 
 ## Measured results
 
@@ -122,7 +129,7 @@ test or make target that measured it.
 | Backward read-modify-writes in flight, distinct rows, 400-cycle memory | at least 64 | 154 | `bwd_inflight` |
 | One bag of 2^24 indices at C = 16 (2^20 chunks) through the merge unit | completes, exact | 4,719,089 cycles | `make deep-bag` |
 | One bag of 2^24 indices at C = 4,096 through the smallest build, fixed 100-cycle memory | completes, exact | 55,575,078 cycles (66 minutes of simulation) | `make deep-bag-top` |
-| Line and branch coverage of the RTL, default, reduced and training builds | 90% each | 99.4% lines, 98.5% branches, 144 of 144 cover points (inference 119, training 25) | `make coverage` |
+| Line and branch coverage of the RTL, the runs of `dv/coverage/runs.txt` on the default and training builds | 90% each | 99.4% lines, 98.5% branches, 144 of 144 cover points (inference 119, training 25) | `make coverage` |
 | Clock of the default inference build, ASAP7 slow corner, synthesis estimate | 575 MHz (1,739 ps) | met with 15 ps of slack (2.24 million cells) | `make synth` |
 | Clock of the default training build, ASAP7 slow corner, synthesis estimate | 575 MHz (1,739 ps) | met with 4 ps of slack (2.86 million cells) | `make synth SYNTH_TOP=cur_build_train_default` |
 | Clock of the reduced training build, ASAP7 slow corner, synthesis estimate under a 5% late derate | 575 MHz (1,739 ps) | met with 23 ps of slack (1.14 million cells) | `make pnr-synth PNR_BUILD=train_reduced` |
