@@ -84,8 +84,14 @@ set_thread_count $threads
 puts "synth: constraints $sdc_file"
 read_sdc $sdc_file
 
+# Write the inner stages for the equivalence check when asked
+set synth_options {}
+if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
+  lappend synth_options -stages $env(SYNTH_STAGES)
+}
+
 puts "synth: building $top"
-synthesize
+synthesize {*}$synth_options
 
 # Write the netlist and the reports
 write_netlist $out_dir/$top.v
