@@ -270,7 +270,9 @@ module cur_out_axi_write #(
   logic                   last_beat;
   logic                   burst_last;
   logic                   w_valid_q;
-  wr_w_t                  w_q;
+  logic   [ RowDataW-1:0] w_data_q;
+  logic   [BeatBytes-1:0] w_strb_q;
+  logic                   w_last_q;
   logic                   w_free;
   logic                   beat_take;
   logic                   aw_done;
@@ -315,6 +317,7 @@ module cur_out_axi_write #(
     if (!rst_ni) begin
       beat_q    <= '0;
       w_valid_q <= 1'b0;
+      w_last_q  <= 1'b0;
       aw_lead_q <= '0;
     end else begin
       if (beat_take) begin
@@ -322,6 +325,7 @@ module cur_out_axi_write #(
       end
       if (beat_take && !info.drop) begin
         w_valid_q <= 1'b1;
+        w_last_q  <= burst_last;
       end else if (wr_axi_rsp_i.w_ready) begin
         w_valid_q <= 1'b0;
       end
@@ -331,7 +335,8 @@ module cur_out_axi_write #(
 
   always_ff @(posedge clk_i) begin
     if (beat_take && !info.drop) begin
-      w_q <= '{data: data.data, strb: low_strb & high_strb, last: burst_last};
+      w_data_q <= data.data;
+      w_strb_q <= low_strb & high_strb;
     end
   end
 
@@ -340,7 +345,9 @@ module cur_out_axi_write #(
     wr_axi_req_o          = '0;
     wr_axi_req_o.aw       = aw_out;
     wr_axi_req_o.aw_valid = aw_valid;
-    wr_axi_req_o.w        = w_q;
+    wr_axi_req_o.w.data   = w_data_q;
+    wr_axi_req_o.w.strb   = w_strb_q;
+    wr_axi_req_o.w.last   = w_last_q;
     wr_axi_req_o.w_valid  = w_valid_q;
     wr_axi_req_o.b_ready  = rst_ni;
   end

@@ -38,10 +38,12 @@ module cur_out_stream #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tvalid_q     <= 1'b0;
+      tlast_q      <= 1'b0;
       done_valid_o <= 1'b0;
     end else begin
       if (beat_take) begin
         tvalid_q <= 1'b1;
+        tlast_q  <= obeat_i.last;
       end else if (axis_rsp_i.tready) begin
         tvalid_q <= 1'b0;
       end
@@ -57,7 +59,6 @@ module cur_out_stream #(
     if (beat_take) begin
       tdata_q <= obeat_data_i;
       tkeep_q <= obeat_i.keep;
-      tlast_q <= obeat_i.last;
       tuser_q <= '{ring: job_table_i[obeat_i.job].ring, zeroed: obeat_i.zeroed, bag: obeat_i.bag};
     end
     if (token_take) begin
