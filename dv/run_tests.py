@@ -25,8 +25,13 @@ KNOWN_ISSUES = os.path.join(ROOT, "dv", "tests", "known_issues.txt")
 RTL_LIST = os.environ.get("CUR_RTL_LIST", os.path.join("rtl", "cur_sls_infer.f"))
 TRAIN_RTL_LIST = os.environ.get("CUR_TRAIN_RTL_LIST", os.path.join("rtl", "cur_sls_train.f"))
 TB_LIST = os.path.join("dv", "tb", "tb.f")
+GLS_TB_LIST = os.path.join("dv", "gls", "tb_gls.f")
 TOP = "tb_top"
-SIM_TIMEOUT = 1800
+SIM_TIMEOUT = int(os.environ.get("CUR_SIM_TIMEOUT", "1800"))
+
+# Gate-level runs: the netlist and the cell models that replace the RTL
+NETLIST = None
+CELL_MODELS = []
 
 
 def simulator_command(files, defines, plusargs, seed, workdir, extra=""):
@@ -95,10 +100,16 @@ def run_sim(test, build, seed, log):
     # One file list for the design and the testbench
     files = f"{rel}/files.f"
     with open(os.path.join(workdir, "files.f"), "w") as f:
-        f.write(f"-f {TRAIN_RTL_LIST if training else RTL_LIST}\n-f {TB_LIST}\n")
+        if NETLIST:
+            f.write(f"-f {GLS_TB_LIST}\n{NETLIST}\n")
+            f.write("".join(f"{path}\n" for path in CELL_MODELS))
+        else:
+            f.write(f"-f {TRAIN_RTL_LIST if training else RTL_LIST}\n-f {TB_LIST}\n")
     defines = f"+define+CUR_CFG={scenario.BUILDS[build]['define']}"
     if training:
         defines += " +define+CUR_TRAIN"
+    if NETLIST:
+        defines += f" +define+CUR_GLS_TOP=cur_build_{build}"
     try:
         cmd = simulator_command(files, defines, plusargs, seed, rel, extra)
     except RuntimeError as exc:
@@ -119,6 +130,14 @@ def run_sim(test, build, seed, log):
     metrics = {k: int(v) for k, v in re.findall(r"^METRIC (\w+) (\d+)", text, re.M)}
     passed = re.search(r"^TB PASS", text, re.M) is not None
     elapsed = time.time() - start
+    metrics["wall_seconds"] = int(round(elapsed))
+    end = re.search(r"^TB (?:PASS|FAIL).*?(\d+) cycles", text, re.M)
+    if end:
+        metrics["cycles"] = int(end.group(1))
+
+    # A gate-level run passes only if the X check saw the cycles after reset
+    if NETLIST and passed and metrics.get("x_check_cycles", 0) == 0:
+        return False, f"no cycle checked for X ({elapsed:.0f} s, log {rel}/sim.log)", metrics, workdir
     if code != 0 or not passed:
         detail = first_failure(text) or f"exit code {code}, no pass line"
         return False, f"{detail} ({elapsed:.0f} s, log {rel}/sim.log)", metrics, workdir
@@ -143,11 +162,15 @@ def run_sim(test, build, seed, log):
     return True, message, metrics, workdir
 
 
-def run_test(test, builds, log):
+def run_test(test, builds, log, records=None):
     results = []
     for build in builds:
-        ok, msg, _, workdir = run_sim(test, build, test["seed"], log)
+        ok, msg, metrics, workdir = run_sim(test, build, test["seed"], log)
         results.append((build, ok, msg, workdir))
+        if records is not None:
+            records.append(dict(test=test["name"], build=build, passed=ok, message=msg,
+                                cycles=metrics.get("cycles"), seconds=metrics.get("wall_seconds"),
+                                x_check_cycles=metrics.get("x_check_cycles")))
     ok = all(r[1] for r in results)
     msg = "; ".join(f"{b}: {m}" for b, _, m, _ in results)
 
@@ -186,9 +209,24 @@ def main():
     parser.add_argument("--seed", type=int, help="run the top-level tests with this seed instead of their own")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("CUR_JOBS", "0")) or
                         os.cpu_count() or 2)
+    parser.add_argument("--netlist", help="run the gate-level tests on this netlist instead of the RTL")
+    parser.add_argument("--cells", nargs="*", default=[], help="cell models of a gate-level run")
+    parser.add_argument("--record", help="write each top-level result to this JSON file")
     args = parser.parse_args()
 
     tests = load_cases()
+
+    # Run a netlist from X with the cell models, on the gate-level tests only
+    global NETLIST, CELL_MODELS
+    if args.netlist:
+        missing = [p for p in [args.netlist] + args.cells if not os.path.isfile(p)]
+        if missing or not args.cells:
+            print(f"gate-level run: missing {', '.join(missing) or 'cell models'}")
+            return 1
+        NETLIST = os.path.abspath(args.netlist)
+        CELL_MODELS = [os.path.abspath(p) for p in args.cells]
+        tests = [t for t in tests if t.get("gate_level")]
+        args.no_unit = True
     units = sorted(glob.glob(os.path.join("dv", "unit", "*", "run.sh"), root_dir=ROOT))
     if args.list:
         for t in tests:
@@ -220,13 +258,16 @@ def main():
             t = dict(t, seed=args.seed)
         if builds:
             jobs.append((t, builds))
+    if NETLIST and not jobs:
+        log("gate-level run: no gate-level test for this build")
+        return 1
     log(f"running {len(units)} unit tests and {len(jobs)} top-level tests, {args.jobs} at a time")
     os.makedirs(BUILD_DIR, exist_ok=True)
 
     results = []
 
     # Reference model against SoftFloat and a scalar float32 loop
-    if not args.only or "model_selfcheck" in args.only:
+    if not NETLIST and (not args.only or "model_selfcheck" in args.only):
         log("  model_selfcheck: running")
         proc = subprocess.run([sys.executable, os.path.join(ROOT, "dv", "model", "test_model.py")],
                               cwd=os.path.join(ROOT, "dv", "model"), stdout=subprocess.PIPE,
@@ -240,8 +281,9 @@ def main():
         results.append((u, ok, msg))
         log(f"{'PASS' if ok else 'FAIL'} {u}: {msg}")
 
+    records = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_test, t, b, log): t for t, b in jobs}
+        futures = {pool.submit(run_test, t, b, log, records): t for t, b in jobs}
         for fut in concurrent.futures.as_completed(futures):
             t = futures[fut]
             try:
@@ -250,6 +292,10 @@ def main():
                 ok, msg = False, f"{type(exc).__name__}: {exc}"
             results.append((t["name"], ok, msg))
             log(f"{'PASS' if ok else 'FAIL'} {t['name']}: {msg}")
+
+    if args.record:
+        with open(args.record, "w") as f:
+            json.dump(records, f, indent=1)
 
     passed = sum(1 for _, ok, _ in results if ok)
     failed = [(n, m) for n, ok, m in results if not ok and n not in known]

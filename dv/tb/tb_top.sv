@@ -37,10 +37,14 @@ module tb_top;
   wr_axi_req_t wr_req;
   wr_axi_rsp_t wr_rsp;
 
-  // Device under test, training variant
+  // Device under test, training variant: the RTL, or a netlist whose ports are flat vectors
+`ifdef CUR_GLS_TOP
+  `CUR_GLS_TOP dut (
+`else
   cur_sls_train #(
       .Cfg(Cfg)
   ) dut (
+`endif
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .apb_req_i    (apb_req),
@@ -138,10 +142,14 @@ module tb_top;
     end
   end
 `else
-  // Device under test
+  // Device under test: the RTL, or a netlist whose ports are flat vectors
+`ifdef CUR_GLS_TOP
+  `CUR_GLS_TOP dut (
+`else
   cur_sls_infer #(
       .Cfg(Cfg)
   ) dut (
+`endif
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .apb_req_i    (apb_req),
