@@ -1,7 +1,8 @@
 # Sign-off commands: equivalence of a netlist with its RTL, and the netlist in the simulator
 
 # Simulator for a netlist from X; the cell models' specify blocks are left out
-GLS_SIM_CMD ?= poppy sim -f {files} --top {top} {defines} {plusargs} --seed {seed} -nospecify
+GLS_THREADS ?= 1
+GLS_SIM_CMD ?= poppy sim -f {files} --top {top} {defines} {plusargs} --seed {seed} -nospecify --threads $(GLS_THREADS)
 
 # Reference of the RTL with the macros as boxes; signoff.sh fills in {top}, {out} and {files}
 EQ_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -22,6 +23,8 @@ comma     := ,
 EQ_RUN_CMD ?= eqcheck --config job.yaml
 EQ_JOB     ?= tools/eq_job.yaml
 EQ_BUDGET  ?= 3600
+EQ_THREADS ?= 2
 
 SIGNOFF_TOOLS_ENV = CUR_EQ_REF='$(EQ_REF_CMD)' CUR_EQ_RUN='$(EQ_RUN_CMD)' CUR_EQ_JOB='$(EQ_JOB)' \
-                    CUR_EQ_LIBS="$(EQ_LIBS)" CUR_EQ_BUDGET='$(EQ_BUDGET)' CUR_SIM='$(GLS_SIM_CMD)'
+                    CUR_EQ_LIBS="$(EQ_LIBS)" CUR_EQ_BUDGET='$(EQ_BUDGET)' \
+                    CUR_EQ_THREADS='$(EQ_THREADS)' CUR_SIM='$(GLS_SIM_CMD)'
