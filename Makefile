@@ -11,11 +11,13 @@ PY        := $(VENV)/bin/python
 PY_PKGS   := numpy==2.4.6 ml-dtypes==0.7.0 softfloatpy==1.2.3.post1
 
 include tools/tools.mk
+include tools/signoff.mk
 
 # Units whose mutants run in CI: those whose own tests pass
 MUTANT_UNITS ?= regs idx split gather rob reduce arith merge post out update
 
-.PHONY: all lint lint-verilator lint-slang test elab coverage formal deep-bag mutants model synth pnr print-sim clean
+.PHONY: all lint lint-verilator lint-slang test elab coverage formal deep-bag mutants model synth pnr print-sim clean \
+        signoff signoff-eq signoff-gls
 
 all: lint test elab
 
@@ -87,6 +89,32 @@ model:
 # Synthesis of the default build at the stated clock
 synth:
 	$(SYNTH_RUN)
+
+# Sign-off of one netlist: equivalence with its RTL and the gate-level run from X
+SIGNOFF_TOP     ?= cur_build_reduced
+SIGNOFF_STAGE   ?= synth
+SIGNOFF_NETLIST ?= $(BUILD)/syn/$(SIGNOFF_TOP)/$(SIGNOFF_TOP).v
+SIGNOFF_HINTS   ?= $(BUILD)/syn/$(SIGNOFF_TOP)/stages
+SIGNOFF_OUT     ?= $(BUILD)/signoff/$(SIGNOFF_TOP)/$(SIGNOFF_STAGE)
+GLS_CELLS       ?= $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+SIGNOFF_ARGS     = $(SIGNOFF_TOP) $(SIGNOFF_NETLIST) $(SIGNOFF_OUT) $(SIGNOFF_HINTS)
+SIGNOFF_RUN      = $(SIGNOFF_TOOLS_ENV) PY=$(abspath $(PY)) CUR_CELLS='$(GLS_CELLS)' \
+                   CUR_SIM_TIMEOUT=$(GLS_TIMEOUT) taskset -c 2-7 bash syn/pnr/signoff.sh
+GLS_TIMEOUT     ?= 7200
+
+# Both checks run side by side, and the result fails unless both pass
+signoff: $(PY)
+	@$(SIGNOFF_RUN) equivalence $(SIGNOFF_ARGS) & \
+	  $(SIGNOFF_RUN) gate-level $(SIGNOFF_ARGS); \
+	  wait; \
+	  $(SIGNOFF_RUN) result $(SIGNOFF_ARGS)
+
+signoff-eq:
+	@$(SIGNOFF_RUN) equivalence $(SIGNOFF_ARGS)
+
+signoff-gls: $(PY)
+	@$(SIGNOFF_RUN) gate-level $(SIGNOFF_ARGS)
 
 clean:
 	rm -rf $(BUILD)
