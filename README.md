@@ -82,6 +82,7 @@ make formal   # bounded proofs of merge ordering, split credits and hazard-table
 make coverage # line, branch and cover point coverage under Verilator
 make mutants  # the one-line RTL faults of dv/mutants/mutants.tsv, each on a copy
 make synth    # synthesis of the default build at the stated clock (outside CI)
+make signoff  # equivalence and gate-level run of one netlist (outside CI)
 make deep-bag # one bag of 2^24 indices through the merge unit testbench
 make model    # Murphi ordering models (outside CI)
 ```
@@ -91,6 +92,65 @@ runs lint, elab, test, formal, coverage and mutants, and ends with a line
 `N passed, N failed`. Tests listed in `dv/tests/known_issues.txt` run and report but do not
 fail CI. The tools that run each
 step, and their versions, are listed in `tools/README.rst`.
+
+## Netlist sign-off
+
+`make signoff` checks one netlist of a shipped build against its RTL in two ways. The
+equivalence check proves the netlist equal to the RTL of its build, with the SRAM macros
+compared at their pins. Every power-up state of the netlist must act as some power-up state of
+the RTL, and where the RTL holds X the netlist must agree whatever value the X takes. Only a
+completed proof passes. A difference, a run that ends without an answer and a run that does not
+finish within its budget (`EQ_BUDGET`, one hour by default) all fail. The inner stages of
+synthesis guide the search and are not trusted.
+
+The gate-level run drives the netlist from the top-level testbench in place of the RTL. The
+netlist uses the PDK's cell models without their timing, and the macros use the behavioural
+models in `syn/models`, so every flop and RAM word starts at X. Its ports are the RTL's structs
+as flat vectors of the same widths, so they connect directly. The expected output comes from
+the reference model as in `make test`. From the first cycle after reset ends, the testbench
+fails the run on X or Z on any of these outputs:
+
+- the valid, ready and last outputs of the index port, every row port and the stream or write
+  port;
+- PREADY, and PSLVERR in the last cycle of an APB transfer;
+- the interrupts.
+
+| Build | Test | Jobs |
+|---|---|---|
+| `cur_build_reduced` | `gls_forward` | five forward jobs, one per row format, with FP32, BF16 and FP16 output and all four pooling modes |
+| `cur_build_train_reduced` | `gls_train` | one forward job, then one Adagrad backward job on the same table |
+
+Both tests also run on the RTL under `make test`. To check a synthesized netlist, synthesize
+with `SYNTH_STAGES` so that the stages are kept, then run the checks:
+
+```
+SYNTH_STAGES=build/syn/cur_build_reduced/stages make synth SYNTH_TOP=cur_build_reduced
+make signoff SIGNOFF_TOP=cur_build_reduced
+```
+
+After layout, point the checks at the routed netlist and at the stages of its synthesis:
+
+```
+make signoff SIGNOFF_TOP=cur_build_reduced SIGNOFF_STAGE=routed \
+  SIGNOFF_NETLIST=path/to/routed.v SIGNOFF_HINTS=path/to/stages
+```
+
+The results go to `build/signoff/TOP/STAGE/`. `equivalence.txt` holds the netlist, the result
+(`pass`, `not-equivalent`, `no-answer` or `not-run`), the exit code and the seconds taken, and
+the layout report reads it. `gate_level.txt` holds the result, cycles, seconds and the number
+of cycles checked for X of each test, and `result.txt` joins both. The gate-level run does not
+check timing (no delays are annotated), and it covers only what its two tests exercise.
+
+### Sign-off results
+
+| Netlist | Check | Result | Command |
+|---|---|---|---|
+| `cur_build_reduced`, synthesized (515,432 cells) | gate-level run, `gls_forward` | pass, 3,326 cycles in 80 s, no X on the 3,317 cycles after reset | `make signoff SIGNOFF_TOP=cur_build_reduced` |
+| `cur_build_reduced`, synthesized | equivalence | not proved: no answer after 2,901 s, then stopped | `make signoff SIGNOFF_TOP=cur_build_reduced` |
+| `cur_build_train_reduced`, synthesized (1,131,202 cells) | gate-level run, `gls_train` | pass, 5,928 cycles in 111 s, no X on the 5,919 cycles after reset | `make signoff SIGNOFF_TOP=cur_build_train_reduced` |
+
+Both gate-level runs take as many cycles as the same tests on the RTL. The routed netlists have
+not been checked yet.
 
 ## Measured results
 
@@ -117,6 +177,10 @@ test or make target that measured it.
 
 - `make pnr` (place and route of the reduced build, equivalence of the routed netlist, and the
   gate-level test started from X) has not been set up or run.
+- Equivalence of the netlists with their RTL has not been proved. On the shared machine the
+  checker's stage-by-stage proof of the reduced inference build was stopped by the kernel for
+  want of memory twice, and the whole proof without it gave no answer within 2,901 s.
+  `tools/README.rst` gives the details. No open tool has stood in yet.
 - `make synth` meets the clock by an estimate of the layout, with 15 ps (inference) and 4 ps
   (training) to spare. Hold timing is not checked before layout, and `make synth` is not part
   of CI. The two figures were measured on the tree before the last changes to the one-way
