@@ -148,6 +148,7 @@ check timing (no delays are annotated), and it covers only what its two tests ex
 | `cur_build_reduced`, synthesized (515,432 cells) | gate-level run, `gls_forward` | pass, 3,326 cycles in 80 s, no X on the 3,317 cycles after reset | `make signoff SIGNOFF_TOP=cur_build_reduced` |
 | `cur_build_reduced`, synthesized | equivalence | not proved: no answer after 2,901 s, then stopped | `make signoff SIGNOFF_TOP=cur_build_reduced` |
 | `cur_build_train_reduced`, synthesized (1,131,202 cells) | gate-level run, `gls_train` | pass, 5,928 cycles in 111 s, no X on the 5,919 cycles after reset | `make signoff SIGNOFF_TOP=cur_build_train_reduced` |
+| `cur_build_train_reduced`, synthesized | equivalence | not proved: no answer after 896 s, then stopped | `make signoff SIGNOFF_TOP=cur_build_train_reduced EQ_BUDGET=2400` |
 
 Both gate-level runs take as many cycles as the same tests on the RTL. The routed netlists have
 not been checked yet.
@@ -178,9 +179,12 @@ test or make target that measured it.
 - `make pnr` (place and route of the reduced build, equivalence of the routed netlist, and the
   gate-level test started from X) has not been set up or run.
 - Equivalence of the netlists with their RTL has not been proved. On the shared machine the
-  checker's stage-by-stage proof of the reduced inference build was stopped by the kernel for
-  want of memory twice, and the whole proof without it gave no answer within 2,901 s.
-  `tools/README.rst` gives the details. No open tool has stood in yet.
+  checker's stage-by-stage proof was stopped by the kernel for want of memory (twice on the
+  reduced inference build, once on the reduced training build), and the whole proof without
+  it gave no answer before it was stopped. `tools/README.rst` gives the details. No open tool
+  has stood in yet, and no build has been proved unit by unit.
+- The routed netlists have not been checked. They were laid out from RTL in which TLAST and
+  WLAST were not yet reset, so the X check would fail on them.
 - `make synth` meets the clock by an estimate of the layout, with 15 ps (inference) and 4 ps
   (training) to spare. Hold timing is not checked before layout, and `make synth` is not part
   of CI. The two figures were measured on the tree before the last changes to the one-way
