@@ -128,6 +128,9 @@ SYNTH_STAGES=build/syn/cur_build_reduced/stages make synth SYNTH_TOP=cur_build_r
 make signoff SIGNOFF_TOP=cur_build_reduced
 ```
 
+`make synth` fails where the estimate misses the clock (by 20 ps on `cur_build_reduced` and
+5 ps on `cur_build_train_reduced`), but it still writes the netlist that these checks read.
+
 After layout, point the checks at the routed netlist and at the stages of its synthesis:
 
 ```
