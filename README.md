@@ -96,7 +96,7 @@ step, and their versions, are listed in `tools/README.rst`.
 ## Netlist sign-off
 
 `make signoff` checks one netlist of a shipped build against its RTL in two ways. The
-equivalence check proves the netlist equal to the RTL of its build, with the SRAM macros
+equivalence check proves the netlist equal to the RTL of its build, with the RAM macros
 compared at their pins. Every power-up state of the netlist must act as some power-up state of
 the RTL, and where the RTL holds X the netlist must agree whatever value the X takes. Only a
 completed proof passes. A difference, a run that ends without an answer and a run that does not
@@ -186,8 +186,9 @@ test or make target that measured it.
   reduced inference build, once on the reduced training build), and the whole proof without
   it gave no answer before it was stopped. `tools/README.rst` gives the details. No open tool
   has stood in yet, and no build has been proved unit by unit.
-- The routed netlists have not been checked. They were laid out from RTL in which TLAST and
-  WLAST were not yet reset, so the X check would fail on them.
+- The routed netlists have not been checked, because no layout had finished. Layout so far
+  started from RTL in which TLAST and WLAST were not yet reset, and the X check fails on a
+  netlist of that RTL (TLAST was X in the first cycle after reset).
 - `make synth` meets the clock by an estimate of the layout, with 15 ps (inference) and 4 ps
   (training) to spare. Hold timing is not checked before layout, and `make synth` is not part
   of CI. The two figures were measured on the tree before the last changes to the one-way
