@@ -25,6 +25,9 @@ EQ_JOB     ?= tools/eq_job.yaml
 EQ_BUDGET  ?= 3600
 EQ_THREADS ?= 2
 
+# Memory budget of the proof in GB; empty leaves it unbounded
+EQ_MEMORY  ?=
+
 SIGNOFF_TOOLS_ENV = CUR_EQ_REF='$(EQ_REF_CMD)' CUR_EQ_RUN='$(EQ_RUN_CMD)' CUR_EQ_JOB='$(EQ_JOB)' \
                     CUR_EQ_LIBS="$(EQ_LIBS)" CUR_EQ_BUDGET='$(EQ_BUDGET)' \
-                    CUR_EQ_THREADS='$(EQ_THREADS)' CUR_SIM='$(GLS_SIM_CMD)'
+                    CUR_EQ_THREADS='$(EQ_THREADS)' CUR_EQ_MEMORY='$(EQ_MEMORY)' CUR_SIM='$(GLS_SIM_CMD)'
