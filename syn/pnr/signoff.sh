@@ -73,11 +73,13 @@ equivalence() {
 
   # Fill in the job, without hints where synthesis left none
   fill "$(cat "$root/$CUR_EQ_JOB")" top "$top" libs "${CUR_EQ_LIBS:-}" \
-    budget "${CUR_EQ_BUDGET:-3600}" threads "${CUR_EQ_THREADS:-2}" > "$work/job.yaml"
+    budget "${CUR_EQ_BUDGET:-3600}" threads "${CUR_EQ_THREADS:-2}" \
+    memory "${CUR_EQ_MEMORY:-}" > "$work/job.yaml"
   echo >> "$work/job.yaml"
   if [ ! -d "$work/in/stages" ]; then
     sed -i '/^hints:/d' "$work/job.yaml"
   fi
+  sed -i '/^budget_rss_gb: *$/d' "$work/job.yaml"
 
   echo "signoff: proving, up to ${CUR_EQ_BUDGET:-3600} s"
   start=$(date +%s)
