@@ -24,6 +24,7 @@ KNOWN_ISSUES = os.path.join(ROOT, "dv", "tests", "known_issues.txt")
 RTL_LIST = os.environ.get("CUR_RTL_LIST", os.path.join("rtl", "cur_sls_infer.f"))
 TRAIN_RTL_LIST = os.environ.get("CUR_TRAIN_RTL_LIST", os.path.join("rtl", "cur_sls_train.f"))
 TB_LIST = os.path.join("dv", "tb", "tb.f")
+GLS_TB_LIST = os.path.join("dv", "gls", "tb_gls.f")
 TIMES = os.path.join(ROOT, "dv", "tests", "run_times.txt")
 TOP = "tb_top"
 
@@ -33,6 +34,13 @@ WALL_LIMIT = int(os.environ.get("CUR_WALL_LIMIT", "1800"))
 
 # Seconds assumed for a run missing from the times table, so that it starts early
 DEFAULT_SECONDS = 120
+
+# Gate-level runs: the netlist and the cell models that replace the RTL
+NETLIST = None
+CELL_MODELS = []
+
+# Results of the top-level runs, for --record
+RECORDS = []
 
 
 def simulator_command(files, defines, plusargs, seed, workdir, extra=""):
@@ -122,9 +130,12 @@ def first_failure(text):
 def build_files(build):
     """One file list a build, at a fixed path, so that every test of the build shares its image."""
     training = scenario.BUILDS[build].get("training", False)
-    path = os.path.join(BUILD_DIR, "files", f"{build}.f")
+    path = os.path.join(BUILD_DIR, "files", f"{build}{'.gls' if NETLIST else ''}.f")
     os.makedirs(os.path.dirname(path), exist_ok=True)
-    text = f"-f {TRAIN_RTL_LIST if training else RTL_LIST}\n-f {TB_LIST}\n"
+    if NETLIST:
+        text = f"-f {GLS_TB_LIST}\n{NETLIST}\n" + "".join(f"{cell}\n" for cell in CELL_MODELS)
+    else:
+        text = f"-f {TRAIN_RTL_LIST if training else RTL_LIST}\n-f {TB_LIST}\n"
     if not os.path.exists(path) or open(path).read() != text:
         with open(path, "w") as f:
             f.write(text)
@@ -153,6 +164,8 @@ def run_sim(test, build, seed, log):
     defines = f"+define+CUR_CFG={scenario.BUILDS[build]['define']}"
     if training:
         defines += " +define+CUR_TRAIN"
+    if NETLIST:
+        defines += f" +define+CUR_GLS_TOP=cur_build_{build}"
     try:
         cmd = simulator_command(build_files(build), defines, plusargs, seed, rel, extra)
     except RuntimeError as exc:
@@ -171,6 +184,15 @@ def run_sim(test, build, seed, log):
                       f"(log {rel}/sim.log)", workdir, wall, cpu
     metrics = {k: int(v) for k, v in re.findall(r"^METRIC (\w+) (\d+)", text, re.M)}
     passed = re.search(r"^TB PASS", text, re.M) is not None
+    end = re.search(r"^TB (?:PASS|FAIL).*?(\d+) cycles", text, re.M)
+    RECORDS.append(dict(test=test["name"], build=build, passed=passed and code == 0,
+                        cycles=int(end.group(1)) if end else None, seconds=int(round(wall)),
+                        x_check_cycles=metrics.get("x_check_cycles")))
+
+    # A gate-level run passes only if the X check saw the cycles after reset
+    if NETLIST and passed and metrics.get("x_check_cycles", 0) == 0:
+        RECORDS[-1]["passed"] = False
+        return False, f"no cycle checked for X ({times}, log {rel}/sim.log)", workdir, wall, cpu
     if code != 0 or not passed:
         detail = first_failure(text) or f"exit code {code}, no pass line"
         return False, f"{detail} ({times}, log {rel}/sim.log)", workdir, wall, cpu
@@ -325,9 +347,24 @@ def main():
                         help="simulations at a time (default: the cores this process may use)")
     parser.add_argument("--write-times", metavar="FILE",
                         help="write the wall time of every run to FILE, in the form of the times table")
+    parser.add_argument("--netlist", help="run the gate-level tests on this netlist instead of the RTL")
+    parser.add_argument("--cells", nargs="*", default=[], help="cell models of a gate-level run")
+    parser.add_argument("--record", help="write each top-level result to this JSON file")
     args = parser.parse_args()
 
     tests = [t for t in load_cases() if args.outside_ci or not t.get("outside_ci")]
+
+    # Run a netlist from X with the cell models, on the gate-level tests only
+    global NETLIST, CELL_MODELS
+    if args.netlist:
+        missing = [p for p in [args.netlist] + args.cells if not os.path.isfile(p)]
+        if missing or not args.cells:
+            print(f"gate-level run: missing {', '.join(missing) or 'cell models'}")
+            return 1
+        NETLIST = os.path.abspath(args.netlist)
+        CELL_MODELS = [os.path.abspath(p) for p in args.cells]
+        tests = [t for t in tests if t.get("gate_level")]
+        args.no_unit = True
     units = sorted(glob.glob(os.path.join("dv", "unit", "*", "run.sh"), root_dir=ROOT))
     if args.list:
         for t in tests:
@@ -384,7 +421,7 @@ def main():
         measured.append(("model_selfcheck", "-", wall, cpu))
         report("model_selfcheck", code == 0, f"{tail} ({wall:.0f} s, {cpu:.0f} s CPU)")
 
-    if not args.only or "model_selfcheck" in args.only:
+    if not NETLIST and (not args.only or "model_selfcheck" in args.only):
         scheduler.add("model_selfcheck", times.get(("model_selfcheck", "-"), DEFAULT_SECONDS), None,
                       model_selfcheck)
 
@@ -450,6 +487,10 @@ def main():
     log(f"{len(measured)} runs in {wall:.0f} s, {cpu_total:.0f} s of CPU; longest:")
     for name, build, seconds, cpu in measured[:10]:
         log(f"  {seconds:6.0f} s {cpu:6.0f} s CPU  {name} {build}")
+
+    if args.record:
+        with open(args.record, "w") as f:
+            json.dump(RECORDS, f, indent=1)
 
     passed = sum(1 for _, ok, _ in results if ok)
     failed = [(n, m) for n, ok, m in results if not ok and n not in known]

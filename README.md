@@ -85,6 +85,7 @@ make coverage # line, branch and cover point coverage under Verilator
 make mutants  # the one-line RTL faults of dv/mutants/mutants.tsv, each on a copy
 make planted  # deliberate test bugs of dv/mutants/planted.tsv, each on a copy (outside CI)
 make synth    # synthesis of the default build at the stated clock (outside CI)
+make signoff  # equivalence and gate-level run of one netlist (outside CI)
 make pnr      # synthesis and layout of the reduced build at both corners (outside CI)
 make deep-bag # one bag of 2^24 indices through the merge unit testbench (outside CI)
 make deep-bag-top # one bag of 2^24 indices at C = 4,096 through the smallest build (outside CI)
@@ -110,6 +111,69 @@ and training builds. `dv/coverage/select.py` picked them from the coverage data 
 runs on the default, reduced and training builds (`make coverage COV_ALL=1`), as a cheap set
 that hits every line, branch and cover point that all of them hit. The other runs add only
 run time, and the coverage figures below are the same for both.
+
+## Netlist sign-off
+
+`make signoff` checks one netlist of a shipped build against its RTL in two ways. The
+equivalence check proves the netlist equal to the RTL of its build, with the RAM macros
+compared at their pins. Every power-up state of the netlist must act as some power-up state of
+the RTL, and where the RTL holds X the netlist must agree whatever value the X takes. Only a
+completed proof passes. A difference, a run that ends without an answer and a run that does not
+finish within its budget (`EQ_BUDGET`, one hour by default) all fail. The inner stages of
+synthesis guide the search and are not trusted.
+
+The gate-level run drives the netlist from the top-level testbench in place of the RTL. The
+netlist uses the PDK's cell models without their timing, and the macros use the behavioural
+models in `syn/models`, so every flop and RAM word starts at X. Its ports are the RTL's structs
+as flat vectors of the same widths, so they connect directly. The expected output comes from
+the reference model as in `make test`. From the first cycle after reset ends, the testbench
+fails the run on X or Z on any of these outputs:
+
+- the valid, ready and last outputs of the index port, every row port and the stream or write
+  port;
+- PREADY, and PSLVERR in the last cycle of an APB transfer;
+- the interrupts.
+
+| Build | Test | Jobs |
+|---|---|---|
+| `cur_build_reduced` | `gls_forward` | five forward jobs, one per row format, with FP32, BF16 and FP16 output and all four pooling modes |
+| `cur_build_train_reduced` | `gls_train` | one forward job, then one Adagrad backward job on the same table |
+
+Both tests also run on the RTL under `make test`. To check a synthesized netlist, synthesize
+with `SYNTH_STAGES` so that the stages are kept, then run the checks:
+
+```
+SYNTH_STAGES=build/syn/cur_build_reduced/stages make synth SYNTH_TOP=cur_build_reduced
+make signoff SIGNOFF_TOP=cur_build_reduced
+```
+
+`make synth` fails where the estimate misses the clock (by 20 ps on `cur_build_reduced` and
+5 ps on `cur_build_train_reduced`), but it still writes the netlist that these checks read.
+
+After layout, point the checks at the routed netlist and at the stages of its synthesis:
+
+```
+make signoff SIGNOFF_TOP=cur_build_reduced SIGNOFF_STAGE=routed \
+  SIGNOFF_NETLIST=path/to/routed.v SIGNOFF_HINTS=path/to/stages
+```
+
+The results go to `build/signoff/TOP/STAGE/`. `equivalence.txt` holds the netlist, the result
+(`pass`, `not-equivalent`, `no-answer` or `not-run`), the exit code and the seconds taken, and
+the layout report reads it. `gate_level.txt` holds the result, cycles, seconds and the number
+of cycles checked for X of each test, and `result.txt` joins both. The gate-level run does not
+check timing (no delays are annotated), and it covers only what its two tests exercise.
+
+### Sign-off results
+
+| Netlist | Check | Result | Command |
+|---|---|---|---|
+| `cur_build_reduced`, synthesized (515,432 cells) | gate-level run, `gls_forward` | pass, 3,326 cycles in 80 s, no X on the 3,317 cycles after reset | `make signoff SIGNOFF_TOP=cur_build_reduced` |
+| `cur_build_reduced`, synthesized | equivalence | not proved: no answer after 2,901 s, then stopped | `make signoff SIGNOFF_TOP=cur_build_reduced` |
+| `cur_build_train_reduced`, synthesized (1,131,202 cells) | gate-level run, `gls_train` | pass, 5,928 cycles in 111 s, no X on the 5,919 cycles after reset | `make signoff SIGNOFF_TOP=cur_build_train_reduced` |
+| `cur_build_train_reduced`, synthesized | equivalence | not proved: no answer after 896 s, then stopped | `make signoff SIGNOFF_TOP=cur_build_train_reduced EQ_BUDGET=2400` |
+
+Both gate-level runs take as many cycles as the same tests on the RTL. The routed netlists have
+not been checked yet.
 
 ## Measured results
 
@@ -220,6 +284,14 @@ routing with `DETAILED_ROUTE_END_ITERATION=6`. The reduced training build is not
   routing but was left with unrouted nets and 1,586 router DRC violations (199 of them shorts).
   The other update units, the equivalence of the routed netlists and the gate-level run of the
   training build have not been run.
+- Equivalence of the netlists with their RTL has not been proved. On the shared machine the
+  checker's stage-by-stage proof was stopped by the kernel for want of memory (twice on the
+  reduced inference build, once on the reduced training build), and the whole proof without
+  it gave no answer before it was stopped. `tools/README.rst` gives the details. No open tool
+  has stood in yet, and no build has been proved unit by unit.
+- The routed netlists have not been checked, because no layout had finished. Layout so far
+  started from RTL in which TLAST and WLAST were not yet reset, and the X check fails on a
+  netlist of that RTL (TLAST was X in the first cycle after reset).
 - The clock figures of `make synth` (15 ps of slack for inference, 4 ps for training) are
   estimates, because synthesis times the design before layout. Hold timing is checked only
   after layout, by `make pnr`.
