@@ -237,3 +237,60 @@ these gaps in the checks around it.
      - low
      - The Performance section and the ordering rules state it.
      - build_range
+
+Hazard hash and update queue review
+===================================
+
+A later change to the update unit hashes a row to its hazard entry by the
+remainder of its index modulo x^8 + x^4 + x^3 + x^2 + 1 over GF(2) instead of
+the XOR of its bytes. It also keeps the Adagrad sum requests and state words in
+RAM queues, raises both the claimed updates held ahead of the row reads and the
+row contexts from 64 to 128, and registers the row stride with the claim. Its
+review found no fault in the logic and the gaps in the checks listed below.
+
+These cases were worked through and found sound. The entry is computed into the
+table stage register, and the busy, park and release rules use only the entry,
+so ownership does not depend on the hash. The polynomials in the RTL match
+those of the proof (x + 1 at two entries) and of the hazard testbench, which
+passes at 256 entries against the rule, and the rows of bwd_hash_collide, the
+rate test's distinct rows and the strides in the README agree with the
+remainder. A RAM queue fetches only words that were counted a cycle earlier and
+refuses a push when full, so a read never meets a write to the same word. Its
+head shows a word three cycles after the push instead of one, but while a word
+is hidden its update keeps its entry busy and its wait bit or credit set, and
+the job cannot complete. After a stop, the state read and sum request of a
+pending update enter their queues in the cycle the update does, with no more
+words ahead of them, so a flushed update leaves neither behind. The state word
+queue has no ready, but its words and the state reads in flight never exceed
+the 128 pending updates. At a depth of 128 the credits are 8 bits wide, the
+write tags carry the hazard entry and the row read IDs come from the reorder
+buffer, so no context number reaches an ID. The row path's 6-bit count of open
+write commands is bounded by its command FIFO and pipeline, not by the context
+queue. A backward job runs alone (``a_backward_alone``), its job table entry
+holds until its record, and it completes only after the issue pipeline has
+emptied. The stride therefore cannot change between a claim and the next cycle,
+even when backward jobs follow each other. At 400-cycle memory, 128 contexts
+allow 320,000 distinct-row SGD updates per 10^6 cycles, as the hazard table
+does. Adagrad is held at about 160,000 by the write port's 128 commands, which
+leaves the FP32 case at D = 64 of bwd_rate_adagrad about 2% above its 80% line
+of 157,500.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The rate test's Adagrad bound holds a hazard entry for two memory round trips, but an Adagrad update holds its entry from the claim through the state read, the rate chain, the row read and both write responses, at least 1,200 cycles at 400-cycle memory. The entry limit is then at most 213,300 updates per 10^6 cycles, not 320,000, and the write port's 128 commands (160,000) are missing from the bound. For BF16 at D = 64 the test reports a bound of 317,500 by reads in flight, 49% above the entry limit, so its 80% line cannot be met and the case can only stand as a known issue.
+     - low
+     - none yet
+     - bwd_rate_adagrad
+   * - 2
+     - No cover point or check records a claim held at 128 issue credits, a full row-context queue or a full RAM queue. The Adagrad rate runs, which filled the 64-deep credits, now hold about 66 pending updates (160,000 per 10^6 cycles over a 410-cycle wait). A full queue that meets a claim, a read response and a stop in one cycle is therefore not shown to occur in any run, although the walk-through above found the credits sound.
+     - low
+     - none yet
+     - none
