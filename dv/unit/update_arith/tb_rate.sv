@@ -138,4 +138,13 @@ module tb_rate;
     $finish;
   end
 
+  // Stop a hung run, at about a hundred times the longest run's cycles
+  localparam int unsigned WatchdogCycles = 1_000_000;
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $error("watchdog: no end after %0d cycles", WatchdogCycles);
+    $finish;
+  end
+
 endmodule
