@@ -106,76 +106,30 @@ cores, and ends with a line
 fail CI. The tools that run each
 step, and their versions, are listed in `tools/`.
 
+| Cores | Wall time | Processor time (user and system) | Command |
+|---|---|---|---|
+| 8 | 14 min 14 s | 87 min (5,012 s user, 202 s system) | `/usr/bin/time -v bash .ci/run` |
+| 2 | 45 min 25 s | 89 min (5,134 s user, 207 s system) | `taskset -c 0,1 /usr/bin/time -v bash .ci/run` |
+
+Both were measured on a fresh clone with an empty `HOME`. The 8-core run is of the release tree,
+and the 2-core run of the tree just before it, which lacked only the cycle watchdog of the three
+update arithmetic testbenches. Both ended with 111 passed, 0 failed. Before these changes one
+run took 46 minutes of wall time and 242 minutes of processor time on 8 cores.
+
 `make coverage` runs the 37 top-level runs listed in `dv/coverage/runs.txt`, on the default
 and training builds. `dv/coverage/select.py` picked them from the coverage data of all 114
 runs on the default, reduced and training builds (`make coverage COV_ALL=1`), as a cheap set
 that hits every line, branch and cover point that all of them hit. The other runs add only
 run time, and the coverage figures below are the same for both.
 
-## Netlist sign-off
-
-`make signoff` checks one netlist of a shipped build against its RTL in two ways. The
-equivalence check proves the netlist equal to the RTL of its build, with the RAM macros
-compared at their pins. Every power-up state of the netlist must act as some power-up state of
-the RTL, and where the RTL holds X the netlist must agree whatever value the X takes. Only a
-completed proof passes. A difference, a run that ends without an answer and a run that does not
-finish within its budget (`EQ_BUDGET`, one hour by default) all fail. The inner stages of
-synthesis guide the search and are not trusted.
-
-The gate-level run drives the netlist from the top-level testbench in place of the RTL. The
-netlist uses the PDK's cell models without their timing, and the macros use the behavioural
-models in `syn/models`, so every flop and RAM word starts at X. Its ports are the RTL's structs
-as flat vectors of the same widths, so they connect directly. The expected output comes from
-the reference model as in `make test`. From the first cycle after reset ends, the testbench
-fails the run on X or Z on any of these outputs:
-
-- the valid, ready and last outputs of the index port, every row port and the stream or write
-  port;
-- PREADY, and PSLVERR in the last cycle of an APB transfer;
-- the interrupts.
-
-| Build | Test | Jobs |
-|---|---|---|
-| `cur_build_reduced` | `gls_forward` | five forward jobs, one per row format, with FP32, BF16 and FP16 output and all four pooling modes |
-| `cur_build_train_reduced` | `gls_train` | one forward job, then one Adagrad backward job on the same table |
-
-Both tests also run on the RTL under `make test`. To check a synthesized netlist, synthesize
-with `SYNTH_STAGES` so that the stages are kept, then run the checks:
-
-```
-SYNTH_STAGES=build/syn/cur_build_reduced/stages make synth SYNTH_TOP=cur_build_reduced
-make signoff SIGNOFF_TOP=cur_build_reduced
-```
-
-`make synth` fails where the estimate misses the clock (by 20 ps on `cur_build_reduced` and
-5 ps on `cur_build_train_reduced`), but it still writes the netlist that these checks read.
-
-After layout, point the checks at the routed netlist and at the stages of its synthesis:
-
-```
-make signoff SIGNOFF_TOP=cur_build_reduced SIGNOFF_STAGE=routed \
-  SIGNOFF_NETLIST=path/to/routed.v SIGNOFF_HINTS=path/to/stages
-```
-
-The results go to `build/signoff/TOP/STAGE/`. `equivalence.txt` holds the netlist, the result
-(`pass`, `not-equivalent`, `no-answer` or `not-run`), the exit code and the seconds taken, and
-the layout report reads it. `gate_level.txt` holds the result, cycles, seconds and the number
-of cycles checked for X of each test, and `result.txt` joins both. The gate-level run does not
-check timing (no delays are annotated), and it covers only what its two tests exercise.
-
-### Sign-off results
-
-| Netlist | Check | Result | Command |
-|---|---|---|---|
-| `cur_build_reduced`, synthesized (515,432 cells) | gate-level run, `gls_forward` | pass, 3,326 cycles in 80 s, no X on the 3,317 cycles after reset | `make signoff SIGNOFF_TOP=cur_build_reduced` |
-| `cur_build_reduced`, synthesized | equivalence | not proved: no answer after 2,901 s, then stopped | `make signoff SIGNOFF_TOP=cur_build_reduced` |
-| `cur_build_reduced`, synthesized | equivalence, memory budget of 9 GB, no reset named | no answer after 1,163 s (exit 2) | `make signoff-eq SIGNOFF_TOP=cur_build_reduced EQ_BUDGET=1200 EQ_MEMORY=9` |
-| `cur_build_reduced`, synthesized | equivalence, memory budget of 9 GB, reset held for four cycles | no answer, wall budget of 540 s used up (exit 2) | `make signoff-eq SIGNOFF_TOP=cur_build_reduced EQ_BUDGET=540 EQ_MEMORY=9` |
-| `cur_build_train_reduced`, synthesized (1,131,202 cells) | gate-level run, `gls_train` | pass, 5,928 cycles in 111 s, no X on the 5,919 cycles after reset | `make signoff SIGNOFF_TOP=cur_build_train_reduced` |
-| `cur_build_train_reduced`, synthesized | equivalence | not proved: no answer after 896 s, then stopped | `make signoff SIGNOFF_TOP=cur_build_train_reduced EQ_BUDGET=2400` |
-
-Both gate-level runs take as many cycles as the same tests on the RTL. The routed netlists have
-not been checked yet.
+`make planted` applies the deliberate test bugs of `dv/mutants/planted.tsv` to copies of the
+tree and runs each against `bwd_same_row_late_response`. Both release a hazard entry at the
+last W beat of its row instead of at the write response, and the second also drops the two
+assertions that would catch it inside the update unit. The testbench's write memories make
+written data visible at the write response, or at a random cycle between the last W beat and
+it, so a read that overtakes the response reads the old row. The second bug was caught by the
+memory image comparison and by the write log, and with data made visible at W it was caught
+by the write log alone.
 
 ## Measured results
 
@@ -195,12 +149,55 @@ test or make target that measured it.
 | Backward read-modify-writes in flight, distinct rows, 400-cycle memory | at least 64 | 154 | `bwd_inflight` |
 | One bag of 2^24 indices at C = 16 (2^20 chunks) through the merge unit | completes, exact | 4,719,089 cycles | `make deep-bag` |
 | One bag of 2^24 indices at C = 4,096 through the smallest build, fixed 100-cycle memory | completes, exact | 55,575,078 cycles (66 minutes of simulation) | `make deep-bag-top` |
-| Line and branch coverage of the RTL, the runs of `dv/coverage/runs.txt` on the default and training builds | 90% each | 99.4% lines, 98.5% branches, 144 of 144 cover points (inference 119, training 25) | `make coverage` |
-| Clock of the default inference build, ASAP7 slow corner, synthesis estimate | 575 MHz (1,739 ps) | met with 15 ps of slack (2.24 million cells) | `make synth` |
-| Clock of the default training build, ASAP7 slow corner, synthesis estimate | 575 MHz (1,739 ps) | met with 4 ps of slack (2.86 million cells) | `make synth SYNTH_TOP=cur_build_train_default` |
-| Clock of the reduced training build, ASAP7 slow corner, synthesis estimate under a 5% late derate | 575 MHz (1,739 ps) | met with 23 ps of slack (1.14 million cells) | `make pnr-synth PNR_BUILD=train_reduced` |
-| Layout of the update unit's sum of squares alone (`cur_update_sum`), ASAP7 slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup 172 ps (WC) and 905 ps (BC), hold 37 ps (WC) and 16 ps (BC), 0 unrouted nets, 0 violations, 65,182 cells | `make pnr-layout PNR_TOP=cur_update_sum` |
-| Layout of the training write port alone (`cur_out_axi`) at 20% core utilization, ASAP7 slow (WC) and fast (BC) corners | no negative slack, every net routed, no router DRC violation | setup 91 ps (WC) and 780 ps (BC), hold 48 ps (WC) and 12 ps (BC), 0 unrouted nets, 0 violations, 55,137 cells | `make pnr-layout PNR_TOP=cur_out_axi CORE_UTILIZATION=20` |
+| Line and branch coverage of the RTL, the runs of `dv/coverage/runs.txt` on the default and training builds | 90% each | 99.2% lines, 98.5% branches, 144 of 144 cover points (inference 119, training 25) | `make coverage` |
+
+### Synthesis
+
+`make synth` synthesizes one shipped build at the ASAP7 slow corner and times it against the
+synthesis tool's estimate of the layout (wires, clock tree and port buffers). It passes only
+where that estimate meets the clock. No synthesis warning is reported on these four builds.
+
+| Build | Cells | Registers | Clock of 1,739 ps (575 MHz) | Command |
+|---|---|---|---|---|
+| Default inference | 2,312,316 | 388,390 | met with 30 ps to spare | `make synth` |
+| Default training | 2,879,159 | 521,010 | met with 28 ps to spare | `make synth SYNTH_TOP=cur_build_train_default` |
+| Reduced inference | 519,375 | 105,569 | missed by 12 ps | `make synth SYNTH_TOP=cur_build_reduced` |
+| Reduced training | 1,141,542 | 237,565 | met with 14 ps to spare | `make synth SYNTH_TOP=cur_build_train_reduced` |
+
+The reduced inference build's latest path runs through the exponent stage of an FP adder in
+the unpack unit's dequantization (`u_unpack.g_lane[1].u_bias`).
+
+### Backward rate
+
+`bwd_rate_sgd` and `bwd_rate_adagrad` measure distinct-row updates on the default training
+build with reads and write responses of 400 cycles and bags of 64 indices. Each case's bound is
+the lowest of the row-port beats, the write-port beats, 256 reads in flight, 256 write IDs and
+256 hazard entries over the case's round trips, by Little's law. A case passes at 80% of its
+bound. Figures are updates per 10^6 cycles.
+
+| Optimizer | Table | D | Pooling | Bound | Bound set by | Measured | Share of bound | Limit reached |
+|---|---|---|---|---|---|---|---|---|
+| SGD | FP32 | 64 | sum | 245,210 | row port beats | 247,983 | 101.1% | the bound |
+| SGD | FP32 | 64 | weighted sum | 245,210 | row port beats | 247,983 | 101.1% | the bound |
+| SGD | FP32 | 1,024 | sum | 15,380 | row port beats | 15,625 | 101.6% | the bound |
+| SGD | FP32 | 1,024 | weighted sum | 15,380 | row port beats | 15,625 | 101.6% | the bound |
+| SGD | BF16 | 64 | sum | 320,000 | hazard entries | 248,786 | 77.7% | row path, 16 elements a cycle |
+| SGD | BF16 | 64 | weighted sum | 320,000 | hazard entries | 248,786 | 77.7% | row path, 16 elements a cycle |
+| SGD | BF16 | 1,024 | sum | 30,288 | row port beats | 15,625 | 51.6% | row path, 16 elements a cycle |
+| SGD | BF16 | 1,024 | weighted sum | 30,288 | row port beats | 15,625 | 51.6% | row path, 16 elements a cycle |
+| Adagrad | FP32 | 64 | sum | 196,923 | row port beats | 157,048 | 79.8% | write port, 128 commands in flight |
+| Adagrad | FP32 | 64 | weighted sum | 196,923 | row port beats | 62,512 | 31.7% | sum of squares, 4 elements a cycle |
+| Adagrad | FP32 | 1,024 | sum | 15,147 | row port beats | 15,625 | 103.2% | the bound |
+| Adagrad | FP32 | 1,024 | weighted sum | 15,147 | row port beats | 3,906 | 25.8% | sum of squares, 4 elements a cycle |
+| Adagrad | BF16 | 64 | sum | 317,519 | reads in flight | 163,650 | 51.5% | write port, 128 commands in flight |
+| Adagrad | BF16 | 64 | weighted sum | 317,519 | reads in flight | 62,506 | 19.7% | sum of squares, 4 elements a cycle |
+| Adagrad | BF16 | 1,024 | sum | 29,398 | row port beats | 15,625 | 53.1% | row path, 16 elements a cycle |
+| Adagrad | BF16 | 1,024 | weighted sum | 29,398 | row port beats | 3,906 | 13.3% | sum of squares, 4 elements a cycle |
+
+The "limit reached" column names the unit inside the block that sets the rate where the
+bound is not reached, as worked out from the update unit's widths and queue depths. A rate a
+few percent over its bound comes from each bag's gradient read, which the bound counts and
+which falls outside the measured window. The figures are from `make test`.
 
 ## Layout
 
@@ -245,82 +242,180 @@ of the layout are drawn or kept.
 | `cur_build_<build>_routed.v`, `cur_build_<build>_routed.def` | routed netlist without fill and tap cells, and routed layout |
 | `flow.log`, `logs/`, `reports/`, `results/` | the flow's log, logs of each stage, reports and databases |
 
-The reduced inference build has about 525,000 cells after synthesis, past the 40,000 at which
-a build may be laid out in parts, and it is laid out whole from one configuration. The flow
-took 35 minutes up to global routing. Its detailed routing did not close (see the known
-issues), so the row below gives slack after global routing, with wires estimated from the
-placement and the clock tree propagated, and not at the end of the flow. The slack figures come
-from `syn/pnr/summary.tcl`, run by hand on the database that `make pnr` wrote after global
-routing, and the violation count from the router's report of `make pnr`, resumed from global
-routing with `DETAILED_ROUTE_END_ITERATION=6`. The reduced training build is not in this table.
+The reduced inference build was laid out from an earlier tree, before the in-range reads of the
+post unit and the stream port and the reset of TLAST. It has about 525,000 cells after
+synthesis, past the 40,000 at which a build may be laid out in parts, and it is laid out whole
+from one configuration. The flow took 35 minutes up to global routing. Its detailed routing did
+not close (see the known issues), so the row below gives slack after global routing, with wires
+estimated from the placement and the clock tree propagated, and not at the end of the flow. The
+slack figures come from `syn/pnr/summary.tcl`, run by hand on the database that `make pnr` wrote
+after global routing, and the violation count from the router's report of `make pnr`, resumed
+from global routing with `DETAILED_ROUTE_END_ITERATION=6`.
 
 | Build | Laid out | Cells | Core area (um2) | Macros | WC setup WNS / TNS (ps) | WC hold WNS (ps) | BC setup WNS (ps) | BC hold WNS / TNS (ps) | Unrouted nets | Router DRC violations | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | Reduced inference (`make pnr`) | whole | 607,548 | 334,883 | 154 | +54.5 / 0 (after global routing) | +43.1 (after global routing) | +592.6 (after global routing) | +12.8 / 0 (after global routing) | not finished | 12,115 after 6 iterations | not run |
 
+The reduced training build has about 1.14 million cells after synthesis. It has not been laid
+out whole, because at twice the inference build's size it would take well over the hour that a
+whole layout may take here. Its training units are laid out one at a time instead, from the
+same configuration and constraints, each synthesized alone with
+`make synth SYNTH_TOP=<unit> SYNTH_SOURCES= SYNTH_F=rtl/cur_sls_train.f
+SYNTH_OUT=build/pnr/<unit>/synth` and laid out with `make pnr-layout PNR_TOP=<unit>`. Every unit
+port gets the constraints' port budgets, which is stricter than the timing it sees inside the
+build. A unit alone carries the whole job table on its ports, which is not a port inside the
+build, so two units need a larger die (`CORE_UTILIZATION=20` on the make command line) to place
+their pins. These layouts were made before WLAST was reset in the write port.
+
+| Unit | Core utilization | Cells | WC setup / hold (ps) | BC setup / hold (ps) | Unrouted nets | Router DRC violations |
+|---|---|---|---|---|---|---|
+| `cur_update_sum` (ordered sum of squares) | 50% | 65,182 | +172 / +37 | +905 / +16 | 0 | 0 |
+| `cur_out_axi` (write port) | 20% | 55,137 | +91 / +48 | +780 / +12 | 0 | 0 |
+| `cur_update_ctl_front` (update front end) | 50% | not finished | met after global routing | not finished | not finished | 1,241 (82 shorts), nearly all on M4 near the die edge |
+| `cur_update_grad` (gradient loader) | 20% | not finished | met after global routing | not finished | some | 1,586 (199 shorts) |
+
+The rest of the update unit has not been laid out.
+
+## Netlist sign-off
+
+`make signoff` checks one netlist of a shipped build against its RTL in two ways. The
+equivalence check proves the netlist equal to the RTL of its build, with the RAM macros
+compared at their pins. Every power-up state of the netlist must act as some power-up state of
+the RTL, and where the RTL holds X the netlist must agree whatever value the X takes. Only a
+completed proof passes. A difference, a run that ends without an answer and a run that does not
+finish within its budget (`EQ_BUDGET`, one hour by default) all fail. The inner stages of
+synthesis guide the search and are not trusted.
+
+The gate-level run drives the netlist from the top-level testbench in place of the RTL. The
+netlist uses the PDK's cell models without their timing, and the macros use the behavioural
+models in `syn/models`, so every flop and RAM word starts at X. Its ports are the RTL's structs
+as flat vectors of the same widths, so they connect directly. The expected output comes from
+the reference model as in `make test`. From the first cycle after reset ends, the testbench
+fails the run on X or Z on any of these outputs:
+
+- the valid, ready and last outputs of the index port, every row port and the stream or write
+  port;
+- PREADY, and PSLVERR in the last cycle of an APB transfer;
+- the interrupts.
+
+| Build | Test | Jobs |
+|---|---|---|
+| `cur_build_reduced` | `gls_forward` | five forward jobs, one per row format, with FP32, BF16 and FP16 output and all four pooling modes |
+| `cur_build_train_reduced` | `gls_train` | one forward job, then one Adagrad backward job on the same table |
+
+Both tests also run on the RTL under `make test`. To check a synthesized netlist, synthesize
+with `SYNTH_STAGES` so that the stages are kept, then run the checks:
+
+```
+SYNTH_STAGES=build/syn/cur_build_reduced/stages make synth SYNTH_TOP=cur_build_reduced
+make signoff SIGNOFF_TOP=cur_build_reduced
+```
+
+`make synth` fails where the estimate misses the clock (see Synthesis above), but it still
+writes the netlist that these checks read.
+
+After layout, point the checks at the routed netlist and at the stages of its synthesis:
+
+```
+make signoff SIGNOFF_TOP=cur_build_reduced SIGNOFF_STAGE=routed \
+  SIGNOFF_NETLIST=path/to/routed.v SIGNOFF_HINTS=path/to/stages
+```
+
+The results go to `build/signoff/TOP/STAGE/`. `equivalence.txt` holds the netlist, the result
+(`pass`, `not-equivalent`, `no-answer` or `not-run`), the exit code and the seconds taken, and
+the layout report reads it. `gate_level.txt` holds the result, cycles, seconds and the number
+of cycles checked for X of each test, and `result.txt` joins both. The gate-level run does not
+check timing (no delays are annotated), and it covers only what its two tests exercise.
+
+### Sign-off results
+
+| Netlist | Check | Result | Command |
+|---|---|---|---|
+| `cur_build_reduced`, synthesized (515,432 cells) | gate-level run, `gls_forward` | pass, 3,326 cycles in 80 s, no X on the 3,317 cycles after reset | `make signoff SIGNOFF_TOP=cur_build_reduced` |
+| `cur_build_reduced`, synthesized | equivalence | not proved: no answer after 2,901 s, then stopped | `make signoff SIGNOFF_TOP=cur_build_reduced` |
+| `cur_build_reduced`, synthesized | equivalence, memory budget of 9 GB, no reset named | no answer after 1,163 s (exit 2) | `make signoff-eq SIGNOFF_TOP=cur_build_reduced EQ_BUDGET=1200 EQ_MEMORY=9` |
+| `cur_build_reduced`, synthesized | equivalence, memory budget of 9 GB, reset held for four cycles | no answer, wall budget of 540 s used up (exit 2) | `make signoff-eq SIGNOFF_TOP=cur_build_reduced EQ_BUDGET=540 EQ_MEMORY=9` |
+| `cur_build_train_reduced`, synthesized (1,131,202 cells) | gate-level run, `gls_train` | pass, 5,928 cycles in 111 s, no X on the 5,919 cycles after reset | `make signoff SIGNOFF_TOP=cur_build_train_reduced` |
+| `cur_build_train_reduced`, synthesized | equivalence | not proved: no answer after 896 s, then stopped | `make signoff SIGNOFF_TOP=cur_build_train_reduced EQ_BUDGET=2400` |
+
+Both gate-level runs take as many cycles as the same tests on the RTL. The routed netlists have
+not been checked yet.
+
+## Release 1.0
+
+This is version 1.0 of the block, and its VERSION register reads 0x00010000. Every feature of
+the requirements is built. The table gives each check that a release passes, with its result
+on the release tree and the make target that measured it. The first six are one run of
+`.ci/run` on 8 cores.
+
+| Check | Result | Make target |
+|---|---|---|
+| Lint, Verilator `-Wall` and slang, 15 builds | pass, 30 runs | `make lint` |
+| Latches, loops, undriven and multiply driven nets, 15 builds | pass, 15 builds | `make elab` |
+| Unit and top-level tests | 106 passed, 0 failed, and the 2 listed known issues `bwd_rate_sgd` and `bwd_rate_adagrad` fail | `make test` |
+| Line, branch and cover point coverage | 99.2% of lines, 98.5% of branches, 144 of 144 cover points | `make coverage` |
+| Formal proofs, bounded | 16 tasks pass, at depths of 9 to 20 cycles | `make formal` |
+| Mutants | 42 killed, 2 proved equivalent, 2 waived, 0 survived | `make mutants` |
+| Synthesis at 575 MHz, default inference and training builds | met with 30 ps and 28 ps to spare | `make synth` |
+| Layout at 575 MHz, both corners, routed netlist equal to its RTL | not passed: the reduced inference build's detailed routing does not close, and the reduced training build has not been laid out whole | `make pnr` |
+| Gate-level run from X of the synthesized reduced builds | pass, no X on any control output after reset | `make signoff` |
+| Equivalence of netlist and RTL | not proved | `make signoff` |
+
 ## Known issues
 
-- `make pnr` does not pass on the reduced inference build, because its detailed routing does
-  not close. After two attempts the router left 12,115 violations at its limit of six
-  iterations, and the flow stopped on unrouted nets before the final reports. Nearly all of
-  them are spacing faults to fixed shapes on M4 within 3 um of the RAM macros, whose pins and
-  blockages lie on M4, with the halo of 2 um around each macro. The best figures reached are
-  those of the layout table, taken after global routing. Without an iteration limit the router
-  was stopped by the machine at 8 GB after five iterations with 10,421 violations left. The
-  routed netlist, the equivalence of the routed netlist and the gate-level run of the
-  synthesized netlist have therefore not been produced or run by `make pnr`.
-- The reduced training build synthesizes to 1.14 million cells and has not been laid out whole.
-  Its training units are laid out one at a time instead, from the same configuration and
-  constraints, with every unit port under the constraints' port budgets. You synthesize a unit
-  with `make synth SYNTH_TOP=<unit> SYNTH_SOURCES= SYNTH_F=rtl/cur_sls_train.f
-  SYNTH_OUT=build/pnr/<unit>/synth` (set `SYNTH_STAGES=build/pnr/<unit>/synth/stages` to keep
-  the stages for the equivalence check) and lay it out with `make pnr-layout PNR_TOP=<unit>`.
-  Only `cur_update_sum` and `cur_out_axi` have been routed clean (table above).
-  `cur_update_ctl_front` met setup and hold after global routing, but detailed routing left
-  1,241 router DRC violations (82 of them shorts), nearly all on M4 and within 40 um of the edge
-  of its 148 um die, which carries 4,860 port pins. `cur_update_grad` and `cur_out_axi` stop at
-  pin placement, because their 6,211 and 6,301 port pins exceed the 5,692 and 4,820 positions on
-  the die that the configuration's 50% utilization gives. Most of these pins are the job table,
-  which is not a port inside the whole build. At 20% utilization (`CORE_UTILIZATION=20` on the
-  make command line) `cur_out_axi` routed clean, and `cur_update_grad` met setup after global
-  routing but was left with unrouted nets and 1,586 router DRC violations (199 of them shorts).
-  The other update units, the equivalence of the routed netlists and the gate-level run of the
-  training build have not been run.
-- Equivalence of the netlists with their RTL has not been proved. On the shared machine the
-  checker's stage-by-stage proof was stopped by the kernel for want of memory (twice on the
-  reduced inference build, once on the reduced training build), and the whole proof without
-  it gave no answer before it was stopped. `tools/README.rst` gives the details. No open tool
-  has stood in yet, and no build has been proved unit by unit.
-- The routed netlists have not been checked, because no layout had finished. Layout so far
-  started from RTL in which TLAST and WLAST were not yet reset, and the X check fails on a
-  netlist of that RTL (TLAST was X in the first cycle after reset).
-- The clock figures of `make synth` (15 ps of slack for inference, 4 ps for training) are
-  estimates, because synthesis times the design before layout. Hold timing is checked only
-  after layout, by `make pnr`.
-- The two synthesis figures come from a run on an earlier tree. The one-way arbiter and the
-  one-reducer gather have changed since, but the default builds do not instantiate them, and
-  the run already included the software-abort guard in split.
+Each line is a limit of this release, with its reason. None of them is a data corruption or a
+hang.
+
+- `make pnr` does not pass. The reduced inference build's detailed routing did not close after
+  two attempts. The router left 12,115 violations at its limit of six iterations, and the flow
+  stopped on unrouted nets before its final reports. Nearly all are spacing faults to fixed
+  shapes on M4 within 3 um of the RAM macros, whose pins and blockages lie on M4, with the
+  required halo of 2 um. Without an iteration limit the router was stopped at 8 GB of memory
+  after five iterations with 10,421 violations left. The best figures, after global routing,
+  are in the layout table.
+- The reduced training build (1.14 million cells) has not been laid out whole, and of its
+  units only the sum of squares and the write port have routed clean (see Layout).
+- No netlist has been proved equal to its RTL. On the reduced builds the equivalence checker
+  gave no answer within its budget, or was stopped for want of memory on a shared machine. No
+  unit-by-unit proof and no open tool has been tried.
+- No routed netlist exists, so none has had the equivalence check or the gate-level run.
+- The reduced inference build misses the clock by 12 ps on the synthesis estimate, in an FP
+  adder of the unpack unit. After global routing the same build had 54.5 ps of setup slack at
+  WC, on an earlier tree.
 - The formal proofs are bounded, at 9 to 20 cycles from the release of reset, because
   unbounded proofs of the merge unit and the hazard table did not converge within minutes.
   The formal proofs document gives the depth of each task under Results.
-- Backward throughput has no target. `bwd_rate_sgd` and `bwd_rate_adagrad` measure
-  distinct-row updates with a 400-cycle memory against their Little's law bounds, and 11 of
-  their 16 cases stay below 80% of the bound (listed in `dv/tests/known_issues.txt`). Three
-  units inside the block set these rates. The row path takes 16 elements a cycle, so a BF16
-  update of dimension D takes D/16 cycles. The write port keeps 128 commands in flight, two AXI
-  IDs each, so Adagrad's two writes an update over a 400-cycle response allow about 160,000
-  updates per 10^6 cycles. The ordered sum of squares adds four elements a cycle, so a
-  weighted-sum Adagrad update takes D/4 cycles. Updates of one row run one after another,
-  each a full memory round trip (two with Adagrad), because the written row is read again
-  from memory.
+- Backward throughput has no target, and 11 of the 16 cases of `bwd_rate_sgd` and
+  `bwd_rate_adagrad` stay below 80% of their bound (both tests are listed in
+  `dv/tests/known_issues.txt`). Three units inside the block set these rates. The row path
+  takes 16 elements a cycle, so a BF16 update of dimension D takes D/16 cycles. The write port
+  keeps 128 commands in flight, two AXI IDs each, so Adagrad's two writes an update over a
+  400-cycle response allow about 160,000 updates per 10^6 cycles. The ordered sum of squares
+  adds four elements a cycle, so a weighted-sum Adagrad update takes D/4 cycles. Updates of one
+  row run one after another, each a full memory round trip (two with Adagrad), because the
+  written row is read again from memory. Of two attempts to widen these units, 128 row
+  contexts and 128 claimed updates (from 64) were kept, and a sum of squares of eight elements
+  a cycle was taken back, because it raised the weighted-sum rate at D = 64 only from 62,512
+  to 79,252.
+- The Adagrad bound of `bwd_rate_adagrad` is too high. It takes a hazard entry as held for two
+  memory round trips, but an Adagrad update holds its entry from the claim through the state
+  read, the rate chain, the row read and both write responses, at least 1,200 cycles at
+  400-cycle memory. It also leaves out the write port's 128 commands. The BF16 case at D = 64
+  therefore reports 317,519 where the entries allow at most 213,300, and its 80% line cannot be
+  met.
+- No run is shown to fill the update unit's queues at their depth of 128 (issue credits, row
+  contexts and the Adagrad RAM queues), so a full queue meeting a claim, a read response and a
+  stop is covered by the design review's reading only, not by a test.
 - Distinct rows that share a hazard entry are serialized, which changes timing only. The
   entry is the row index modulo x^8 + x^4 + x^3 + x^2 + 1 over GF(2). From row 0, no two of
   256 rows share an entry at a stride of 2^n, or of 2^n + 1 with n of 8 or more (257, 4,097,
   65,537), and exactly two share one at 2^n - 1 with n of 8 or more (255, 4,095, 65,535).
   Other strides and start rows collide as random rows do. Across 419 strides (2^n, 2^n + 1,
   2^n - 1, small odd multiples of 2^n and powers of ten), from row 0 and from 40 random start
-  rows, at most 8 of 256 consecutive rows shared one entry, so no common stride puts a run of
-  rows on one entry.
+  rows, at most 8 of 256 consecutive rows shared one entry.
+- A build of three reducers and four ports never uses port 3, because each reducer takes its
+  own whole share of the ports and four ports leave one over. A quarter of that build's read
+  bandwidth is idle. Results are unaffected.
 - Unpacking an INT8 or INT4 row takes one cycle more than its lines need, because the beat
   that carries the scale and bias carries no line.
 - Two mutants (m22 and m25) are waived, because they change only the cycle in which a weighted
