@@ -177,12 +177,6 @@ module tb_div_sqrt;
   end
 
   // Stop a hung run, at about a hundred times the longest run's cycles
-  localparam int unsigned WatchdogCycles = 1_000_000;
-
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $error("watchdog: no end after %0d cycles", WatchdogCycles);
-    $finish;
-  end
+  tb_watchdog #(.Cycles(1_000_000)) u_watchdog (.clk_i(clk));
 
 endmodule

@@ -13,3 +13,4 @@ rtl/update/cur_update_sum.sv
 dv/unit/update_arith/tb_div_sqrt.sv
 dv/unit/update_arith/tb_rate.sv
 dv/unit/update_arith/tb_sum.sv
+dv/unit/update_arith/tb_watchdog.sv
