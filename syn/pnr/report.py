@@ -17,18 +17,28 @@ class ReportError(Exception):
     pass
 
 
-def read_pairs(path, keys):
+def number(value):
+    if not re.fullmatch(r"-?\d+(?:\.\d+)?", value):
+        raise ValueError(value)
+    return float(value)
+
+
+def read_pairs(path, keys, required, convert):
+    """Lines of a key and a value, each key known and each required key present."""
     if not path.is_file():
         raise ReportError(f"missing {path}")
     values = {}
-    for number, line in enumerate(path.read_text().splitlines(), 1):
+    for line_number, line in enumerate(path.read_text().splitlines(), 1):
         if not line.strip():
             continue
-        match = re.fullmatch(r"(\w+) (-?\d+(?:\.\d+)?)", line.strip())
-        if not match or match.group(1) not in keys:
-            raise ReportError(f"{path}:{number}: unparsed line: {line!r}")
-        values[match.group(1)] = float(match.group(2))
-    missing = [key for key in keys if key not in values]
+        key, _, value = line.strip().partition(" ")
+        try:
+            if key not in keys or not value:
+                raise ValueError(line)
+            values[key] = convert(value)
+        except ValueError:
+            raise ReportError(f"{path}:{line_number}: unparsed line: {line!r}") from None
+    missing = [key for key in required if key not in values]
     if missing:
         raise ReportError(f"{path}: no {', '.join(missing)}")
     return values
@@ -46,22 +56,6 @@ def count_drc(path):
     return count
 
 
-def read_equivalence(path):
-    if not path.is_file():
-        raise ReportError(f"missing {path}")
-    values = {}
-    for number, line in enumerate(path.read_text().splitlines(), 1):
-        if not line.strip():
-            continue
-        key, _, value = line.strip().partition(" ")
-        if key not in EQUIVALENCE_KEYS or not value:
-            raise ReportError(f"{path}:{number}: unparsed line: {line!r}")
-        values[key] = value
-    if "equivalence" not in values:
-        raise ReportError(f"{path}: no equivalence result")
-    return values["equivalence"]
-
-
 def report(out_dir, signoff_dir):
     out_dir = Path(out_dir)
     found = sorted(out_dir.glob("reports/asap7/*/base"))
@@ -70,9 +64,10 @@ def report(out_dir, signoff_dir):
     reports = found[0]
     top = reports.parent.name
     print(f"report: {top} from {reports}")
-    summary = read_pairs(reports / "6_summary.rpt", SUMMARY_KEYS)
+    summary = read_pairs(reports / "6_summary.rpt", SUMMARY_KEYS, SUMMARY_KEYS, number)
     drc = count_drc(reports / "5_route_drc.rpt")
-    equivalence = read_equivalence(Path(signoff_dir) / "equivalence.txt")
+    equivalence = read_pairs(Path(signoff_dir) / "equivalence.txt", EQUIVALENCE_KEYS,
+                             ("equivalence",), str)["equivalence"]
 
     rows = [
         ("cells", f"{summary['cells']:,.0f}"),
