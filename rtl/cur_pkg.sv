@@ -16,6 +16,7 @@ package cur_pkg;
     int unsigned jobs;           // jobs in flight: 2 to 8
     int unsigned idx_blocks;     // index buffer blocks of 16 entries
     int unsigned idx_unslotted;  // chunks without a slot that may hold a block
+    int unsigned cache_lines;    // hot-row cache lines per port: 0, or 256 to 4096
     bit          training;       // training variant
   } cfg_t;
 
@@ -32,6 +33,7 @@ package cur_pkg;
       jobs: 4,
       idx_blocks: 256,
       idx_unslotted: 128,
+      cache_lines: 1024,
       training: 1'b0
   };
 
@@ -48,6 +50,7 @@ package cur_pkg;
       jobs: 4,
       idx_blocks: 256,
       idx_unslotted: 128,
+      cache_lines: 256,
       training: 1'b0
   };
 
@@ -64,6 +67,7 @@ package cur_pkg;
       jobs: 2,
       idx_blocks: 256,
       idx_unslotted: 128,
+      cache_lines: 0,
       training: 1'b0
   };
 
@@ -80,6 +84,7 @@ package cur_pkg;
       jobs: 8,
       idx_blocks: 256,
       idx_unslotted: 128,
+      cache_lines: 4096,
       training: 1'b0
   };
 
@@ -96,6 +101,7 @@ package cur_pkg;
       jobs: 4,
       idx_blocks: 256,
       idx_unslotted: 128,
+      cache_lines: 1024,
       training: 1'b1
   };
 
@@ -112,6 +118,7 @@ package cur_pkg;
       jobs: 4,
       idx_blocks: 256,
       idx_unslotted: 128,
+      cache_lines: 256,
       training: 1'b1
   };
 
@@ -128,6 +135,7 @@ package cur_pkg;
       jobs: 2,
       idx_blocks: 256,
       idx_unslotted: 128,
+      cache_lines: 0,
       training: 1'b1
   };
 
@@ -144,6 +152,7 @@ package cur_pkg;
       jobs: 8,
       idx_blocks: 256,
       idx_unslotted: 128,
+      cache_lines: 4096,
       training: 1'b1
   };
 
@@ -161,6 +170,7 @@ package cur_pkg;
       jobs: 4,
       idx_blocks: 256,
       idx_unslotted: 128,
+      cache_lines: 1024,
       training: 1'b0
   };
 
@@ -177,6 +187,7 @@ package cur_pkg;
       jobs: 4,
       idx_blocks: 256,
       idx_unslotted: 128,
+      cache_lines: 1024,
       training: 1'b0
   };
 
@@ -193,6 +204,7 @@ package cur_pkg;
       jobs: 4,
       idx_blocks: 256,
       idx_unslotted: 128,
+      cache_lines: 1024,
       training: 1'b0
   };
 
@@ -209,6 +221,7 @@ package cur_pkg;
       jobs: 4,
       idx_blocks: 256,
       idx_unslotted: 128,
+      cache_lines: 1024,
       training: 1'b0
   };
 
@@ -225,6 +238,7 @@ package cur_pkg;
       jobs: 4,
       idx_blocks: 256,
       idx_unslotted: 128,
+      cache_lines: 1024,
       training: 1'b0
   };
 
@@ -241,6 +255,7 @@ package cur_pkg;
       jobs: 4,
       idx_blocks: 256,
       idx_unslotted: 128,
+      cache_lines: 1024,
       training: 1'b0
   };
 
@@ -257,6 +272,7 @@ package cur_pkg;
       jobs: 4,
       idx_blocks: 256,
       idx_unslotted: 128,
+      cache_lines: 1024,
       training: 1'b0
   };
 
@@ -278,6 +294,11 @@ package cur_pkg;
   localparam int unsigned ParkedEntries = 64;
   localparam int unsigned GradWords = 4096;
   localparam int unsigned UpdLanes = 16;
+  localparam int unsigned CacheWays = 4;
+  localparam int unsigned CacheMinLines = 256;
+  localparam int unsigned CacheMaxLines = 4096;
+  localparam int unsigned PinWindows = 4;
+  localparam int unsigned CacheCntW = 32;
 
   // Named widths
   localparam int unsigned AddrW = 64;
@@ -343,6 +364,9 @@ package cur_pkg;
     ok &= cfg.window == 256;
     ok &= cfg.jobs >= 2 && cfg.jobs <= MaxJobs;
     ok &= cfg.idx_blocks >= cfg.idx_unslotted + slot_groups(cfg);
+    ok &= cfg.cache_lines == 0
+        || (cfg.cache_lines >= CacheMinLines && cfg.cache_lines <= CacheMaxLines
+            && (cfg.cache_lines & (cfg.cache_lines - 1)) == 0);
     return ok;
   endfunction
 
@@ -402,7 +426,9 @@ package cur_pkg;
     logic [31:0] lr;
     logic [31:0] grad_stride;
     logic [63:0] grad_base;
-    logic [29:0] reserved_44;
+    logic [27:0] reserved_44;
+    logic        cache_invalidate;
+    logic        cache_no_alloc;
     logic        table_bf16;
     logic        adagrad;
     logic [31:0] out_stride;
@@ -840,6 +866,43 @@ package cur_pkg;
     logic              err;  // SLVERR or DECERR on any burst of the command
   } wresp_t;
 
+  // Hot-row cache: side bits of a row read, from its job
+  typedef struct packed {
+    logic lookup;  // the cache applies: look the read up
+    logic alloc;   // lines that miss may be allocated
+  } cache_ar_t;
+
+  // Pin window: lines [base, base + lines) are pinned when allocated
+  typedef struct packed {
+    logic             enable;
+    logic [AddrW-1:6] base;    // line address
+    logic [31:0]      lines;
+  } pin_window_t;
+
+  typedef struct packed {
+    logic                         enable;
+    pin_window_t [PinWindows-1:0] pin;
+  } cache_ctrl_t;
+
+  // One-cycle commands from CACHE_CMD; invalidate also when enable is cleared or before a job
+  typedef struct packed {
+    logic invalidate;
+    logic unpin;
+    logic clear;
+  } cache_cmd_t;
+
+  typedef struct packed {
+    logic [CacheCntW-1:0] lookups;        // lines looked up
+    logic [CacheCntW-1:0] hits;           // beats served from the data RAM
+    logic [CacheCntW-1:0] pin_overflows;  // window lines allocated unpinned
+  } cache_cnt_t;
+
+  // Write port to every cache: one written burst, at its write response
+  typedef struct packed {
+    logic [AddrW-1:6] line;  // first line of the burst
+    logic [7:0]       len;   // lines - 1, as AWLEN
+  } snoop_t;
+
   // idx to update: backward index positions in batch order
   typedef enum logic [1:0] {
     BwdIndex = 2'd0,  // one index position
@@ -866,6 +929,13 @@ package cur_pkg;
   localparam logic [11:0] RegBuild0 = 12'h008;
   localparam logic [11:0] RegBuild1 = 12'h00C;
   localparam logic [11:0] RegIrqSummary = 12'h010;
+  localparam logic [11:0] RegBuild2 = 12'h014;
+  localparam logic [11:0] RegCacheCtrl = 12'h020;
+  localparam logic [11:0] RegCacheCmd = 12'h024;
+  localparam logic [11:0] RegPinBase = 12'h040;
+  localparam logic [11:0] RegPinStride = 12'h010;
+  localparam logic [11:0] RegCacheCntBase = 12'h080;
+  localparam logic [11:0] RegCacheCntStride = 12'h010;
   localparam logic [11:0] RegRingBase = 12'h100;
   localparam logic [11:0] RegRingStride = 12'h040;
 
@@ -888,7 +958,7 @@ package cur_pkg;
 
   localparam logic [31:0] IdValue = 32'h4355_534C;
   localparam logic [15:0] VersionMajor = 16'd1;
-  localparam logic [15:0] VersionMinor = 16'd0;
+  localparam logic [15:0] VersionMinor = 16'd1;
   localparam logic [31:0] VersionValue = {VersionMajor, VersionMinor};
 
   // Ring control and status bits
@@ -900,6 +970,23 @@ package cur_pkg;
   localparam int unsigned IrqDone = 0;
   localparam int unsigned IrqError = 1;
   localparam int unsigned IrqHalted = 2;
+
+  // Pin window registers, offset within the window
+  localparam logic [3:0] PinBaseLo = 4'h0;
+  localparam logic [3:0] PinBaseHi = 4'h4;
+  localparam logic [3:0] PinLines = 4'h8;
+  localparam logic [3:0] PinCtrl = 4'hC;
+
+  // Cache counter registers, offset within the port's group
+  localparam logic [3:0] CacheCntLookups = 4'h0;
+  localparam logic [3:0] CacheCntHits = 4'h4;
+  localparam logic [3:0] CacheCntOverflows = 4'h8;
+
+  // CACHE_CTRL and CACHE_CMD bits
+  localparam int unsigned CacheCtrlEnable = 0;
+  localparam int unsigned CacheCmdInvalidate = 0;
+  localparam int unsigned CacheCmdUnpin = 1;
+  localparam int unsigned CacheCmdClear = 2;
 
   // Canonical NaNs
   localparam logic [31:0] Fp32QNaN = 32'h7FC0_0000;
