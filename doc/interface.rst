@@ -223,9 +223,12 @@ row's bytes, from its address a to a + S - 1, with S the row size in bytes (see
 Rows below). It issues one read for every 4 KB page that the row touches, and
 each read covers exactly the 64-byte lines of the page that hold bytes of the
 row. A row named twice is read twice. Padding and out-of-range indices are never
-read. The order of reads across rows is not specified. Every port carries
-reads except in a build of three reducers and four ports, where port 3 issues
-none because each reducer takes exactly one port.
+read. The order of reads across rows is not specified, and neither is the port
+that reads a row. Every port of every build carries reads. Reducer r is fed by
+port r mod P, or where there are fewer reducers than ports, by every port p with
+p mod R = r. A reducer fed by several ports takes each chunk through the one
+with fewer row beats granted and not yet reduced, so in a build of three
+reducers and four ports, ports 0 and 3 share the rows of reducer 0.
 
 Output stream
 -------------

@@ -54,10 +54,12 @@ module cur_split_credit_props #(
   localparam int unsigned Blocks = merge_blocks(Cfg);
   localparam int unsigned BlockLog2 = $clog2(MergeBlockLines * Cfg.lanes);
   localparam int unsigned RedIdxW = $clog2(R);
-  localparam int unsigned Feeds = (R >= P) ? 1 : P / R;
+
   // Match the grant unit, which frees a group at the gather's report only where one port feeds
-  // each reducer and otherwise holds it until the reducer drains the chunk.
-  localparam bit EarlyFree = (Feeds == 1);
+  // the reducer and otherwise holds it until the reducer drains the chunk.
+  function automatic bit early_free(int unsigned r);
+    return (R >= P) || ((P - r + R - 1) / R == 1);
+  endfunction
 
   // Merge blocks of one chunk, and log2 of its slot group
   function automatic logic [31:0] blocks_of(logic [JobW-1:0] job);
@@ -250,13 +252,13 @@ module cur_split_credit_props #(
         held  = held_q[r];
         based = group_base_q[r];
         for (int unsigned p = 0; p < P; p++) begin
-          if (EarlyFree && issued_valid_i[p] && 32'(issued_reducer_i[p]) == r) begin
+          if (early_free(r) && issued_valid_i[p] && 32'(issued_reducer_i[p]) == r) begin
             held = held & ~S'(((1 << (1 << group_log2_q[r][issued_slot_i[p]])) - 1)
                 << issued_slot_i[p]);
             based[issued_slot_i[p]] = 1'b0;
           end
         end
-        if (!EarlyFree && slot_free_valid_i[r]) begin
+        if (!early_free(r) && slot_free_valid_i[r]) begin
           held = held & ~S'(((1 << (1 << group_log2_q[r][slot_free_i[r].slot])) - 1)
               << slot_free_i[r].slot);
           based[slot_free_i[r].slot] = 1'b0;

@@ -240,7 +240,7 @@ module cur_sls_core #(
   logic  [P-1:0]               rd_valid;
   logic  [P-1:0]               rd_ready;
   rd_t   [P-1:0]               rd;
-  // Ports past the last whole group of reducers leave their beats unread
+  // A port leaves the valids of the reducers it does not feed unread
   /* verilator lint_off UNUSEDSIGNAL */
   logic  [P-1:0][       R-1:0] port_beat_valid;
   logic  [P-1:0][       R-1:0] port_beat_ready;
@@ -328,40 +328,43 @@ module cur_sls_core #(
   drain_t [R-1:0]               drain;
   logic   [R-1:0][LineBits-1:0] drain_data;
 
-  // Reducer r takes port r mod P, or the ports p with p mod R = r when R < P. Ports past the
-  // last whole group of R stay idle, because the grants never name them.
-  localparam int unsigned Feeds = (R >= P) ? 1 : P / R;
-
-  logic  [R-1:0][Feeds-1:0]               feed_valid;
-  logic  [R-1:0][Feeds-1:0]               feed_ready;
-  beat_t [R-1:0][Feeds-1:0]               feed_beat;
-  logic  [R-1:0][Feeds-1:0][RowDataW-1:0] feed_data;
-
+  // Route each port to its reducers
+  // Reducer r takes port r mod P, or every port p with p mod R = r when R < P.
   for (genvar p = 0; p < P; p++) begin : g_route_port
     for (genvar r = 0; r < R; r++) begin : g_route_reducer
-      localparam bit Connected = (R >= P) ? (r % P == p) : (p % R == r && p / R < Feeds);
-      localparam int unsigned Input = (R >= P) ? 0 : p / R;
-      if (Connected) begin : g_feed
-        assign feed_valid[r][Input]  = port_beat_valid[p][r];
-        assign feed_beat[r][Input]   = port_beat[p];
-        assign feed_data[r][Input]   = port_beat_data[p];
-        assign port_beat_ready[p][r] = feed_ready[r][Input];
-      end else begin : g_idle
+      localparam bit Connected = (R >= P) ? (r % P == p) : (p % R == r);
+      if (!Connected) begin : g_idle
         assign port_beat_ready[p][r] = 1'b0;
       end
     end
   end
 
   for (genvar r = 0; r < R; r++) begin : g_reducer
+    localparam int unsigned Feeds = (R >= P) ? 1 : (P - r + R - 1) / R;
+
+    logic  [Feeds-1:0]               feed_valid;
+    logic  [Feeds-1:0]               feed_ready;
+    beat_t [Feeds-1:0]               feed_beat;
+    logic  [Feeds-1:0][RowDataW-1:0] feed_data;
+
+    for (genvar k = 0; k < Feeds; k++) begin : g_feed
+      localparam int unsigned Port = (R >= P) ? r % P : r + k * R;
+
+      assign feed_valid[k]            = port_beat_valid[Port][r];
+      assign feed_beat[k]             = port_beat[Port];
+      assign feed_data[k]             = port_beat_data[Port];
+      assign port_beat_ready[Port][r] = feed_ready[k];
+    end
+
     cur_row_arb #(
         .Inputs(Feeds)
     ) u_row_arb (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .in_valid_i (feed_valid[r]),
-        .in_ready_o (feed_ready[r]),
-        .in_beat_i  (feed_beat[r]),
-        .in_data_i  (feed_data[r]),
+        .in_valid_i (feed_valid),
+        .in_ready_o (feed_ready),
+        .in_beat_i  (feed_beat),
+        .in_data_i  (feed_data),
         .out_valid_o(beat_valid[r]),
         .out_ready_i(beat_ready[r]),
         .out_beat_o (beat[r]),

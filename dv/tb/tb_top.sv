@@ -412,12 +412,14 @@ module tb_top;
     end
   end
 
-  // Beats and busy span of each row port
+  // Reads, beats and busy span of each row port
+  longint port_reads[Ports];
   longint port_beats[Ports];
   longint port_first[Ports];
   longint port_last [Ports];
   initial begin
     for (int p = 0; p < Ports; p++) begin
+      port_reads[p] = 0;
       port_beats[p] = 0;
       port_first[p] = -1;
       port_last[p]  = -1;
@@ -425,6 +427,7 @@ module tb_top;
   end
   always @(posedge clk) begin
     for (int p = 0; p < Ports; p++) begin
+      if (rst_n && row_req[p].ar_valid && row_rsp[p].ar_ready) port_reads[p]++;
       if (rst_n && row_rsp[p].r_valid && row_req[p].r_ready) begin
         if (port_first[p] < 0) port_first[p] = cycle;
         port_last[p] = cycle;
@@ -797,6 +800,7 @@ module tb_top;
     $display("METRIC beat_slot_pct %0d", beat_slot_percent());
     $display("METRIC index_slot_pct %0d", index_slot_percent());
     for (int p = 0; p < Ports; p++) begin
+      $display("METRIC port%0d_reads %0d", p, port_reads[p]);
       $display("METRIC port%0d_beats %0d", p, port_beats[p]);
       if (port_last[p] >= port_first[p] && port_first[p] >= 0)
         $display(

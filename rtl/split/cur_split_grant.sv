@@ -41,10 +41,6 @@ module cur_split_grant #(
   localparam int unsigned S = Cfg.slots;
   localparam int unsigned Windows = Cfg.window;
   localparam int unsigned Quarters = (R + 3) / 4;
-  localparam int unsigned Feeds = (R >= P) ? 1 : P / R;
-  // Free a group at the gather's report only where one port feeds its reducer, because two
-  // ports could deliver the rows of two chunks of one group in either order.
-  localparam bit EarlyFree = (Feeds == 1);
   localparam int unsigned WorkW = 24;
   localparam int unsigned LinesW = InChunkW + LineW + 1;
   localparam int unsigned LaneLog2 = $clog2(Cfg.lanes);
@@ -52,6 +48,18 @@ module cur_split_grant #(
   // Chunks that may hold one slot group at once: one issuing, the rest waiting for their rows
   localparam int unsigned Tenants = 2;
   localparam int unsigned TenantW = $clog2(Tenants + 1);
+  localparam int unsigned BeatLog2 = $clog2(RowBeatBytes);
+
+  // Ports that feed reducer r: r mod P, or every p with p mod R = r when R < P
+  function automatic int unsigned feeds_of(int unsigned r);
+    return (R >= P) ? 1 : (P - r + R - 1) / R;
+  endfunction
+
+  // Free a group at the gather's report only where one port feeds its reducer, because two
+  // ports could deliver the rows of two chunks of one group in either order.
+  function automatic bit early_free(int unsigned r);
+    return feeds_of(r) == 1;
+  endfunction
 
   // Keep chunk details by window index
   logic  ready_take;
@@ -81,15 +89,19 @@ module cur_split_grant #(
   desc_t            g1_desc;
   logic  [     1:0] g1_log2_group;
   logic  [ LineW:0] g1_row_lines;
+  logic  [ LineW:0] g1_row_beats;
   logic             g1_cancel;
   logic             g1_advance;
   logic             g2_ready;
 
-  assign g1_info       = g1_fresh_q ? info_read : g1_hold_q;
-  assign g1_desc       = job_table_i[JobIdxW'(g1_info.job)].desc;
-  assign g1_row_lines  = (LineW + 1)'((12'(g1_desc.dim) + 12'(Cfg.lanes - 1)) >> LaneLog2);
-  assign g1_cancel     = stop_i[g1_info.job] && (g1_info.bag > stop_bag_i[g1_info.job]);
-  assign g1_advance    = g1_valid_q && g2_ready;
+  assign g1_info = g1_fresh_q ? info_read : g1_hold_q;
+  assign g1_desc = job_table_i[JobIdxW'(g1_info.job)].desc;
+  assign g1_row_lines = (LineW + 1)'((12'(g1_desc.dim) + 12'(Cfg.lanes - 1)) >> LaneLog2);
+  assign g1_row_beats = (LineW + 1)'((13'(row_bytes(
+      g1_desc.row_fmt, g1_desc.dim
+  )) + 13'(RowBeatBytes - 1)) >> BeatLog2);
+  assign g1_cancel = stop_i[g1_info.job] && (g1_info.bag > stop_bag_i[g1_info.job]);
+  assign g1_advance = g1_valid_q && g2_ready;
   assign ready_ready_o = !g1_valid_q || g1_advance;
 
   always_comb begin
@@ -120,19 +132,21 @@ module cur_split_grant #(
   end
 
   // Chunk being placed, in two phases: quarter winners, then the final choice
-  logic                g2_valid_q;
-  logic                g2_phase_q;
-  logic   [  WinW-1:0] g2_win_q;
-  logic   [       1:0] g2_log2_group_q;
-  logic   [LinesW-1:0] g2_lines_q;
-  logic                g2_cancel_q;
-  logic                g2_done;
-  logic                found;
-  logic                grant_room;
-  logic                skip_room;
-  logic                grant_push;
-  logic                skip_push;
-  grant_t              grant_in;
+  logic                  g2_valid_q;
+  logic                  g2_phase_q;
+  logic   [    WinW-1:0] g2_win_q;
+  logic   [         1:0] g2_log2_group_q;
+  logic   [  LinesW-1:0] g2_lines_q;
+  logic   [InChunkW-1:0] g2_count_q;
+  logic   [     LineW:0] g2_row_beats_q;
+  logic                  g2_cancel_q;
+  logic                  g2_done;
+  logic                  found;
+  logic                  grant_room;
+  logic                  skip_room;
+  logic                  grant_push;
+  logic                  skip_push;
+  grant_t                grant_in;
 
   assign g2_ready = !g2_valid_q || g2_done;
 
@@ -155,6 +169,8 @@ module cur_split_grant #(
       g2_win_q        <= g1_win_q;
       g2_log2_group_q <= g1_log2_group;
       g2_lines_q      <= LinesW'(g1_info.count) * LinesW'(g1_row_lines);
+      g2_count_q      <= g1_info.count;
+      g2_row_beats_q  <= g1_row_beats;
       g2_cancel_q     <= g1_cancel;
     end
   end
@@ -231,12 +247,11 @@ module cur_split_grant #(
   end
 
   // Pick among the quarter winners
-  logic                      pick_valid;
-  logic [     RedW-1:0]      pick_reducer;
-  logic [    WorkW-1:0]      pick_work;
-  logic [$clog2(S)-1:0]      pick_base;
-  logic [        R-1:0][1:0] port_turn_q;
-  logic [    PortW-1:0]      pick_port;
+  logic                 pick_valid;
+  logic [     RedW-1:0] pick_reducer;
+  logic [    WorkW-1:0] pick_work;
+  logic [$clog2(S)-1:0] pick_base;
+  logic [    PortW-1:0] pick_port;
 
   always_comb begin
     pick_valid   = 1'b0;
@@ -253,13 +268,19 @@ module cur_split_grant #(
     end
   end
 
-  // Port of the reducer, alternating where several ports feed it
-  always_comb begin
-    if (R >= P) begin
-      pick_port = PortW'(pick_reducer) & PortW'(P - 1);
-    end else begin
-      pick_port = PortW'(pick_reducer) + PortW'(R * 32'(port_turn_q[pick_reducer] & 2'(Feeds - 1)));
-    end
+  // Send each chunk through its reducer's port, or where several ports feed the reducer, the one
+  // with fewer beats granted and not yet drained
+  logic [R-1:0][ PortW-1:0] reducer_port;
+  logic [R-1:0][LinesW-1:0] group_released_beats;
+  logic [R-1:0][ PortW-1:0] group_released_port;
+
+  assign pick_port = reducer_port[pick_reducer];
+
+  // Multiply in the cycle after the chunk arrives, which is always before its grant
+  logic [LinesW-1:0] g2_beats_q;
+
+  always_ff @(posedge clk_i) begin
+    g2_beats_q <= LinesW'(g2_count_q) * LinesW'(g2_row_beats_q);
   end
 
   always_comb begin
@@ -289,6 +310,68 @@ module cur_split_grant #(
 
   assign take = grant_push && !g2_cancel_q;
 
+  // Count beats per port and choose ports
+  if (R < P) begin : g_port_choice
+    logic [P-1:0][WorkW-1:0] port_work_q;
+    logic [R-1:0][PortW-1:0] best_port_q;
+
+    assign reducer_port = best_port_q;
+
+    // Count from grant to drain
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        port_work_q <= '0;
+      end else begin
+        for (int p = 0; p < P; p++) begin
+          logic [WorkW-1:0] work;
+          work = port_work_q[p];
+          if (take && (pick_port == PortW'(p))) begin
+            work = work + WorkW'(g2_beats_q);
+          end
+          if (slot_free_valid_i[p%R] && (group_released_port[p%R] == PortW'(p))) begin
+            work = work - WorkW'(group_released_beats[p%R]);
+          end
+          port_work_q[p] <= work;
+        end
+      end
+    end
+
+    // Choose each reducer's port a cycle ahead, lowest port on a tie
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        for (int r = 0; r < R; r++) begin
+          best_port_q[r] <= PortW'(r);
+        end
+      end else begin
+        for (int r = 0; r < R; r++) begin
+          logic [PortW-1:0] best;
+          best = PortW'(r);
+          for (int p = r + R; p < P; p += R) begin
+            if (port_work_q[p] < port_work_q[best]) best = PortW'(p);
+          end
+          best_port_q[r] <= best;
+        end
+      end
+    end
+
+`ifndef SYNTHESIS
+    for (genvar p = 0; p < P; p++) begin : g_port_check
+      a_port_work_owed :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          slot_free_valid_i[p%R] && (group_released_port[p%R] == PortW'(p)) |->
+          port_work_q[p] >= WorkW'(group_released_beats[p%R]));
+    end
+`endif
+  end else begin : g_port_fixed
+    logic unused_beats;
+
+    assign unused_beats = ^{g2_beats_q, group_released_beats, group_released_port};
+
+    for (genvar r = 0; r < R; r++) begin : g_port
+      assign reducer_port[r] = PortW'(r % P);
+    end
+  end
+
   // Track slot maps, chunks per group and outstanding work
   // A group is free again once the gather has taken its chunk's last entry, and the chunk's
   // work is released when the reducer drains it, from the oldest entry of the group's queue.
@@ -298,7 +381,6 @@ module cur_split_grant #(
       active_q      <= '0;
       done_q        <= '0;
       work_q        <= '0;
-      port_turn_q   <= '0;
       tenant_head_q <= '0;
       tenants_q     <= '0;
     end else begin
@@ -314,14 +396,14 @@ module cur_split_grant #(
         drained = slot_free_i[r].slot;
         released = group_released[r];
         for (int p = 0; p < P; p++) begin
-          if (EarlyFree && issued_valid_i[p] && (issued_reducer_i[p] == RedW'(r))) begin
+          if (early_free(r) && issued_valid_i[p] && (issued_reducer_i[p] == RedW'(r))) begin
             logic [$clog2(S)-1:0] slot;
             slot = issued_slot_i[p][$clog2(S)-1:0];
             free = free | (S'((1 << (1 << group_log2_q[r][slot])) - 1) << slot);
           end
         end
         if (slot_free_valid_i[r]) begin
-          if (!EarlyFree) begin
+          if (!early_free(r)) begin
             free = free | (S'((1 << (1 << slot_free_i[r].log2_group)) - 1) << slot_free_i[r].slot);
           end
           active = active - WorkW'(released);
@@ -336,7 +418,6 @@ module cur_split_grant #(
         if (take && (pick_reducer == RedW'(r))) begin
           free   = free & ~(group_mask << pick_base);
           active = active + WorkW'(g2_lines_q);
-          port_turn_q[r] <= port_turn_q[r] + 1'b1;
         end
         free_q[r]   <= free;
         active_q[r] <= active;
@@ -355,16 +436,38 @@ module cur_split_grant #(
   // Keep the line counts of each reducer's groups apart, since every reducer reads one a cycle and
   // a single array of all of them is over the flop limit.
   for (genvar r = 0; r < R; r++) begin : g_group_lines
-    logic [   LinesW-1:0] lines_q      [S][Tenants];
+    logic [   LinesW-1:0] lines_q        [S][Tenants];
     logic [$clog2(S)-1:0] drained_base;
+    logic                 drained_tenant;
 
     assign drained_base = slot_free_i[r].slot[$clog2(S)-1:0];
-    assign group_released[r] = lines_q[drained_base][tenant_head_q[r][drained_base]];
+    assign drained_tenant = tenant_head_q[r][drained_base];
+    assign group_released[r] = lines_q[drained_base][drained_tenant];
 
     always_ff @(posedge clk_i) begin
       if (take && (pick_reducer == RedW'(r))) begin
         lines_q[pick_base][tenant_head_q[r][pick_base]^(tenants_q[r][pick_base]!='0)] <= g2_lines_q;
       end
+    end
+
+    // Keep the port and beats of each chunk where the reducer has several ports
+    if (feeds_of(r) > 1) begin : g_port_beats
+      logic [LinesW-1:0] beats_q[S][Tenants];
+      logic [ PortW-1:0] port_q [S][Tenants];
+
+      assign group_released_beats[r] = beats_q[drained_base][drained_tenant];
+      assign group_released_port[r]  = port_q[drained_base][drained_tenant];
+
+      always_ff @(posedge clk_i) begin
+        if (take && (pick_reducer == RedW'(r))) begin
+          beats_q[pick_base][tenant_head_q[r][pick_base]^(tenants_q[r][pick_base]!='0)] <=
+              g2_beats_q;
+          port_q[pick_base][tenant_head_q[r][pick_base]^(tenants_q[r][pick_base]!='0)] <= pick_port;
+        end
+      end
+    end else begin : g_port_single
+      assign group_released_beats[r] = '0;
+      assign group_released_port[r]  = PortW'(r % P);
     end
   end
 
@@ -434,8 +537,8 @@ module cur_split_grant #(
         take && (pick_reducer == RedW'(r)) |-> tenants_q[r][pick_base] != TenantW'(Tenants));
   end
 
-  if (EarlyFree) begin : g_early
-    for (genvar p = 0; p < P; p++) begin : g_issued_check
+  for (genvar p = 0; p < P; p++) begin : g_early
+    if (early_free((R >= P) ? 0 : p % R)) begin : g_issued_check
       a_issued_busy_group :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         issued_valid_i[p] |->

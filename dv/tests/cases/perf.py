@@ -89,6 +89,43 @@ def round_robin_ports(s):
     _run_measured(s, job, "beat_slot_pct", 90)
 
 
+def three_reducer_ports(s):
+    """Reducer 0 of three reads through ports 0 and 3, and each other reducer through its own port.
+
+    Rows of one beat at 800-cycle memory let a port carry at most its reads in flight over the
+    latency, about 0.32 rows a cycle, while a reducer takes a row a cycle. Reducer 0 therefore
+    runs at twice the rate of the others only if both of its ports carry reads. Chunks of 256
+    rows keep a reducer's slots busy over the latency, since a slot fed by two ports is freed
+    only at drain."""
+    cfg = BUILDS[s.build]
+    ports, reducers, lanes = cfg["ports"], cfg["reducers"], cfg["lanes"]
+    latency = 800
+    dim = lanes
+    rows = 16384
+    bags = random_bags(s.rng, 64, 256, 1536, rows)
+    job = s.job(bags=bags, dim=dim, rows=rows, row_fmt=m.ROW_FP32, log2_chunk=8)
+    reads = sum(len(b) for b in bags)
+
+    # Each reducer runs at the lower of a row a cycle and its ports' reads over the latency
+    port_rate = cfg["reads"] / latency
+    feeds = [len([p for p in range(ports) if p % reducers == r]) for r in range(reducers)]
+    rate = sum(min(1.0, f * port_rate) for f in feeds)
+    bound = 100 * rate / ports
+    s.memory_timing(latency, latency, 0, 0, 0)
+    s.tready(100)
+    s.setup_ring(0, desc_size=2, cpl_size=2)
+    s.metrics["beat_slot_pct"] = dict(label=f"{SLOT_LABEL}, bound {bound:.1f}%", op=">=",
+                                      limit=int(0.8 * bound), unit="%")
+    for p in range(ports):
+        s.metrics[f"port{p}_reads"] = dict(label=f"port {p} reads of {reads}", op=">=",
+                                           limit=reads // (2 * ports), unit="reads")
+        s.metrics[f"port{p}_beats"] = dict(label=f"port {p} beats", op="report", unit="beats")
+    s.submit(0, [job])
+    s.expect_records(0, 1)
+    s.check_stream_done()
+    s.max_cycles = 4 * reads // ports + 50000
+
+
 TESTS = [
     dict(name="target1_c256", builds=["default"], seed=51, build=target1_c256,
          doc="target 1 workload at C = 256 against 90% of beat slots"),
@@ -106,4 +143,7 @@ TESTS = [
          doc="target 2 workload at C = 16 against 1.2 x beats / 4 + 2,000"),
     dict(name="round_robin_ports", builds=["default", "reduced"], seed=54, build=round_robin_ports,
          doc="two of each port's three chunks on one reducer: beat slots and per-port beats"),
+    dict(name="three_reducer_ports", builds=["three_reducers"], seed=59, build=three_reducer_ports,
+         doc="one-beat rows at 800-cycle memory: every port carries at least half its share of "
+             "reads, and beat slots reach 80% of the bound of each reducer's ports"),
 ]

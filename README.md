@@ -146,6 +146,8 @@ test or make target that measured it.
 | Target 3: idle engine, one-row bag, D = 64, FP32 output | at most 40 cycles | 28 cycles | `target_idle_latency` |
 | Training variant, the same case to the first AW of the pooled row | no target | 32 cycles | `train_idle_latency` |
 | Round-robin over a port's reducers, one reducer with two thirds of the chunks | at least 90% | 98% (reduced build 97%) | `round_robin_ports` |
+| Three reducers and four ports, one-beat FP32 rows, 800-cycle memory: reads on each port | at least 7,541 of 60,335 | 11,024, 19,382, 18,922, 11,007 | `three_reducer_ports` |
+| The same run: read-port beat slots against 32% allowed by each reducer's ports | at least 25% | 25% | `three_reducer_ports` |
 | Backward read-modify-writes in flight, distinct rows, 400-cycle memory | at least 64 | 154 | `bwd_inflight` |
 | One bag of 2^24 indices at C = 16 (2^20 chunks) through the merge unit | completes, exact | 4,719,089 cycles | `make deep-bag` |
 | One bag of 2^24 indices at C = 4,096 through the smallest build, fixed 100-cycle memory | completes, exact | 55,575,078 cycles (66 minutes of simulation) | `make deep-bag-top` |
@@ -413,9 +415,11 @@ hang.
   Other strides and start rows collide as random rows do. Across 419 strides (2^n, 2^n + 1,
   2^n - 1, small odd multiples of 2^n and powers of ten), from row 0 and from 40 random start
   rows, at most 8 of 256 consecutive rows shared one entry.
-- A build of three reducers and four ports never uses port 3, because each reducer takes its
-  own whole share of the ports and four ports leave one over. A quarter of that build's read
-  bandwidth is idle. Results are unaffected.
+- In a build of three reducers and four ports, reducer 0 reads through ports 0 and 3 and each
+  other reducer through one port. Where the ports' reads in flight set the rate, reducer 0
+  gains less than its second port offers, because a slot group fed by two ports is freed only
+  when the reducer drains its chunk. In `three_reducer_ports` ports 0 and 3 carry 11,024 and
+  11,007 reads against 19,382 and 18,922 on ports 1 and 2.
 - Unpacking an INT8 or INT4 row takes one cycle more than its lines need, because the beat
   that carries the scale and bias carries no line.
 - Two mutants (m22 and m25) are waived, because they change only the cycle in which a weighted
