@@ -10,6 +10,7 @@ from scenario import BUILDS
 LATENCY = 400
 HAZARD_ENTRIES = 256
 WRITE_IDS = 256
+WRITE_COMMANDS = 128
 BAG = 64
 SHARE = 0.8
 
@@ -44,13 +45,16 @@ def bound(build, optimizer, table_format, dim):
     writes = 1 + adagrad
 
     # Row port 0 and the write port move one beat a cycle, and each access stays in flight for at
-    # least the memory latency. A hazard entry is held from the row read to the row write response.
+    # least the memory latency. A hazard entry is held from the claim to the last write response,
+    # which is the row read and the write under SGD, and the state read before them under Adagrad.
+    round_trips = 2 + adagrad
     limits = {
         "row port beats": 1 / read_beats,
         "write port beats": 1 / write_beats,
         "reads in flight": BUILDS[build]["reads"] / (LATENCY * reads),
         "write IDs": WRITE_IDS / (LATENCY * writes),
-        "hazard entries": HAZARD_ENTRIES / (2 * LATENCY),
+        "hazard entries": HAZARD_ENTRIES / (round_trips * LATENCY),
+        "write commands": WRITE_COMMANDS / (LATENCY * writes),
     }
     name = min(limits, key=limits.get)
     return name, int(limits[name] * 1e6)

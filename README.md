@@ -173,8 +173,10 @@ the unpack unit's dequantization (`u_unpack.g_lane[1].u_bias`).
 
 `bwd_rate_sgd` and `bwd_rate_adagrad` measure distinct-row updates on the default training
 build with reads and write responses of 400 cycles and bags of 64 indices. Each case's bound is
-the lowest of the row-port beats, the write-port beats, 256 reads in flight, 256 write IDs and
-256 hazard entries over the case's round trips, by Little's law. A case passes at 80% of its
+the lowest of the row-port beats, the write-port beats, 256 reads in flight, 256 write IDs,
+128 write commands and 256 hazard entries, each over the memory round trips that it is held
+for, by Little's law. A hazard entry is held for two round trips under SGD (row read and
+write) and three under Adagrad, whose state read comes first. A case passes at 80% of its
 bound. Figures are updates per 10^6 cycles.
 
 | Optimizer | Table | D | Pooling | Bound | Bound set by | Measured | Share of bound | Limit reached |
@@ -187,19 +189,20 @@ bound. Figures are updates per 10^6 cycles.
 | SGD | BF16 | 64 | weighted sum | 320,000 | hazard entries | 248,786 | 77.7% | row path, 16 elements a cycle |
 | SGD | BF16 | 1,024 | sum | 30,288 | row port beats | 15,625 | 51.6% | row path, 16 elements a cycle |
 | SGD | BF16 | 1,024 | weighted sum | 30,288 | row port beats | 15,625 | 51.6% | row path, 16 elements a cycle |
-| Adagrad | FP32 | 64 | sum | 196,923 | row port beats | 157,048 | 79.8% | write port, 128 commands in flight |
-| Adagrad | FP32 | 64 | weighted sum | 196,923 | row port beats | 62,512 | 31.7% | sum of squares, 4 elements a cycle |
+| Adagrad | FP32 | 64 | sum | 160,000 | write commands | 157,048 | 98.2% | the bound |
+| Adagrad | FP32 | 64 | weighted sum | 160,000 | write commands | 62,512 | 39.1% | sum of squares, 4 elements a cycle |
 | Adagrad | FP32 | 1,024 | sum | 15,147 | row port beats | 15,625 | 103.2% | the bound |
 | Adagrad | FP32 | 1,024 | weighted sum | 15,147 | row port beats | 3,906 | 25.8% | sum of squares, 4 elements a cycle |
-| Adagrad | BF16 | 64 | sum | 317,519 | reads in flight | 163,650 | 51.5% | write port, 128 commands in flight |
-| Adagrad | BF16 | 64 | weighted sum | 317,519 | reads in flight | 62,506 | 19.7% | sum of squares, 4 elements a cycle |
+| Adagrad | BF16 | 64 | sum | 160,000 | write commands | 163,650 | 102.3% | the bound |
+| Adagrad | BF16 | 64 | weighted sum | 160,000 | write commands | 62,506 | 39.1% | sum of squares, 4 elements a cycle |
 | Adagrad | BF16 | 1,024 | sum | 29,398 | row port beats | 15,625 | 53.1% | row path, 16 elements a cycle |
 | Adagrad | BF16 | 1,024 | weighted sum | 29,398 | row port beats | 3,906 | 13.3% | sum of squares, 4 elements a cycle |
 
 The "limit reached" column names the unit inside the block that sets the rate where the
 bound is not reached, as worked out from the update unit's widths and queue depths. A rate a
 few percent over its bound comes from each bag's gradient read, which the bound counts and
-which falls outside the measured window. The figures are from `make test`.
+which falls outside the measured window. The SGD figures are from `make test`, and the Adagrad
+figures from `bwd_rate_adagrad` run alone with `make test TEST_ARGS='--only bwd_rate_adagrad'`.
 
 ## Layout
 
@@ -387,7 +390,7 @@ hang.
 - The formal proofs are bounded, at 9 to 20 cycles from the release of reset, because
   unbounded proofs of the merge unit and the hazard table did not converge within minutes.
   The formal proofs document gives the depth of each task under Results.
-- Backward throughput has no target, and 11 of the 16 cases of `bwd_rate_sgd` and
+- Backward throughput has no target, and 9 of the 16 cases of `bwd_rate_sgd` and
   `bwd_rate_adagrad` stay below 80% of their bound (both tests are listed in
   `dv/tests/known_issues.txt`). Three units inside the block set these rates. The row path
   takes 16 elements a cycle, so a BF16 update of dimension D takes D/16 cycles. The write port
@@ -399,12 +402,6 @@ hang.
   contexts and 128 claimed updates (from 64) were kept, and a sum of squares of eight elements
   a cycle was taken back, because it raised the weighted-sum rate at D = 64 only from 62,512
   to 79,252.
-- The Adagrad bound of `bwd_rate_adagrad` is too high. It takes a hazard entry as held for two
-  memory round trips, but an Adagrad update holds its entry from the claim through the state
-  read, the rate chain, the row read and both write responses, at least 1,200 cycles at
-  400-cycle memory. It also leaves out the write port's 128 commands. The BF16 case at D = 64
-  therefore reports 317,519 where the entries allow at most 213,300, and its 80% line cannot be
-  met.
 - No run is shown to fill the update unit's queues at their depth of 128 (issue credits, row
   contexts and the Adagrad RAM queues), so a full queue meeting a claim, a read response and a
   stop is covered by the design review's reading only, not by a test.
