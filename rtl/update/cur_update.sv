@@ -192,9 +192,7 @@ module cur_update #(
       .idle_o         (table_idle)
   );
 
-  // Owner of each entry, for errors and gradient use
-  logic [Entries-1:0][   BagW-1:0] owner_bag_q;
-  logic [Entries-1:0][       31:0] owner_pos_q;
+  // Bag handle of each entry, for gradient use
   logic [Entries-1:0][HandleW-1:0] owner_handle_q;
 
   // Credits of the row queue (SGD) or the pending queue (Adagrad)
@@ -218,8 +216,6 @@ module cur_update #(
 
   always_ff @(posedge clk_i) begin
     if (claim_take) begin
-      owner_bag_q[claim_entry]    <= claim.bag;
-      owner_pos_q[claim_entry]    <= claim.pos;
       owner_handle_q[claim_entry] <= claim.handle;
     end
   end
@@ -715,30 +711,60 @@ module cur_update #(
     end
   end
 
-  // Register errors found after the front, then look up their positions
-  logic            event_state_q;
-  logic            event_row_q;
-  logic            event_write_q;
-  logic [HazW-1:0] event_state_entry_q;
-  logic [HazW-1:0] event_row_entry_q;
-  logic [HazW-1:0] event_write_entry_q;
+  // Register errors found after the front
+  logic event_state_q;
+  logic event_row_q;
+  logic event_write_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      event_state_q       <= 1'b0;
-      event_row_q         <= 1'b0;
-      event_write_q       <= 1'b0;
-      event_state_entry_q <= '0;
-      event_row_entry_q   <= '0;
-      event_write_entry_q <= '0;
+      event_state_q <= 1'b0;
+      event_row_q   <= 1'b0;
+      event_write_q <= 1'b0;
     end else begin
-      event_state_q       <= state_beat && (beat_i.status == StatusReadError);
-      event_row_q         <= rdone_valid && rdone.err;
-      event_write_q       <= wresp_valid_i && wresp_i.err;
-      event_state_entry_q <= beat_i.win[HazW-1:0];
-      event_row_entry_q   <= rdone.entry;
-      event_write_entry_q <= resp_entry;
+      event_state_q <= state_beat && (beat_i.status == StatusReadError);
+      event_row_q   <= rdone_valid && rdone.err;
+      event_write_q <= wresp_valid_i && wresp_i.err;
     end
+  end
+
+  // Keep the batch position of each entry in one RAM per error source, since all three can fail
+  // in one cycle. Each is read in the cycle that the event is registered, so the position is
+  // out with the event.
+  localparam int unsigned Sources = 3;
+
+  typedef struct packed {
+    logic [BagW-1:0] bag;
+    logic [31:0]     pos;
+  } owner_t;
+
+  owner_t                         owner_in;
+  logic   [Sources-1:0]           owner_read;
+  logic   [Sources-1:0][HazW-1:0] owner_read_entry;
+  owner_t [Sources-1:0]           owner;
+
+  assign owner_in.bag        = claim.bag;
+  assign owner_in.pos        = claim.pos;
+  assign owner_read[0]       = state_beat && (beat_i.status == StatusReadError);
+  assign owner_read[1]       = rdone_valid && rdone.err;
+  assign owner_read[2]       = wresp_valid_i && wresp_i.err;
+  assign owner_read_entry[0] = beat_i.win[HazW-1:0];
+  assign owner_read_entry[1] = rdone.entry;
+  assign owner_read_entry[2] = resp_entry;
+
+  for (genvar k = 0; k < Sources; k++) begin : g_owner
+    cur_ram_1r1w #(
+        .Words(Entries),
+        .Width($bits(owner_t))
+    ) u_owner_ram (
+        .clk_i       (clk_i),
+        .write_i     (claim_take),
+        .write_addr_i(claim_entry),
+        .wdata_i     (owner_in),
+        .read_i      (owner_read[k]),
+        .read_addr_i (owner_read_entry[k]),
+        .rdata_o     (owner[k])
+    );
   end
 
   // Keep the earliest failing position in batch order. The owner lookup, the choice among errors
@@ -768,24 +794,9 @@ module cur_update #(
   // Look up the owners of the failing entries
   always_comb begin
     event_failure[0] = '{front_stop_valid, front_stop_status, front_stop_bag, front_stop_pos};
-    event_failure[1] = '{
-        event_state_q,
-        StatusReadError,
-        owner_bag_q[event_state_entry_q],
-        owner_pos_q[event_state_entry_q]
-    };
-    event_failure[2] = '{
-        event_row_q,
-        StatusReadError,
-        owner_bag_q[event_row_entry_q],
-        owner_pos_q[event_row_entry_q]
-    };
-    event_failure[3] = '{
-        event_write_q,
-        StatusWriteError,
-        owner_bag_q[event_write_entry_q],
-        owner_pos_q[event_write_entry_q]
-    };
+    event_failure[1] = '{event_state_q, StatusReadError, owner[0].bag, owner[0].pos};
+    event_failure[2] = '{event_row_q, StatusReadError, owner[1].bag, owner[1].pos};
+    event_failure[3] = '{event_write_q, StatusWriteError, owner[2].bag, owner[2].pos};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -954,6 +965,13 @@ module cur_update #(
   // The row queue never overflows, because the credits cover it
   a_rows_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_push |-> row_room);
+
+  // An entry that reports an error is owned, so it is never claimed in the same cycle
+  for (genvar k = 0; k < Sources; k++) begin : g_owner_check
+    a_owner_not_claimed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        owner_read[k] |-> !(claim_take && (claim_entry == owner_read_entry[k])));
+  end
 
   a_adagrad_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid && adagrad |-> adagrad_room);
