@@ -608,7 +608,8 @@ module cur_split_credit_formal (
       jobs: 2,
       idx_blocks: 256,
       idx_unslotted: 32,
-      training: 1'b0
+      training: 1'b0,
+      cache_lines: 0
   };
 
   logic                                bag_ready;
