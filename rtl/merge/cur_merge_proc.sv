@@ -741,6 +741,8 @@ module cur_merge_proc #(
 
   assign out_push = issue_q || ((state_q == StToken) && out_room);
 
+  // Keep the output buffer in flops although it passes 4,096 bits at 32 lanes, because post
+  // takes its head in the same cycle and four words would waste most of the smallest macro
   cur_fifo #(
       .data_t(out_t),
       .Depth (OutDepth)

@@ -351,6 +351,8 @@ module cur_reduce #(
   assign push_entry.data = meta_q[Stages-1].info.empty ? '0 : result;
   assign en              = drain_count != DrainCountW'(DrainDepth);
 
+  // Keep the buffer in flops although it passes 4,096 bits at 32 lanes, because merge takes its
+  // head in the same cycle and four words would waste most of the smallest macro
   cur_fifo #(
       .data_t(drain_entry_t),
       .Depth (DrainDepth)
