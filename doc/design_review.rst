@@ -287,10 +287,47 @@ of 157,500.
    * - 1
      - The rate test's Adagrad bound holds a hazard entry for two memory round trips, but an Adagrad update holds its entry from the claim through the state read, the rate chain, the row read and both write responses, at least 1,200 cycles at 400-cycle memory. The entry limit is then at most 213,300 updates per 10^6 cycles, not 320,000, and the write port's 128 commands (160,000) are missing from the bound. For BF16 at D = 64 the test reports a bound of 317,500 by reads in flight, 49% above the entry limit, so its 80% line cannot be met and the case can only stand as a known issue.
      - low
-     - none yet
+     - The bound was corrected in the release review (finding 2).
      - bwd_rate_adagrad
    * - 2
      - No cover point or check records a claim held at 128 issue credits, a full row-context queue or a full RAM queue. The Adagrad rate runs, which filled the 64-deep credits, now hold about 66 pending updates (160,000 per 10^6 cycles over a 410-cycle wait). A full queue that meets a claim, a read response and a stop in one cycle is therefore not shown to occur in any run, although the walk-through above found the credits sound.
      - low
-     - none yet
-     - none
+     - A test fills the queues, as given in the release review (finding 3).
+     - bwd_queue_fill
+
+Release 1.0 review
+==================
+
+The release tree was reviewed against the requirements, the architecture and
+the release section of the README. Its findings are below. Each fix keeps the
+results of every build unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A build of three reducers and four ports never used port 3, a quarter of its read bandwidth, because each reducer took only port r mod P.
+     - medium
+     - Where there are fewer reducers than ports, reducer r is fed by every port p with p mod R = r, and the splitter sends each chunk through the one with fewer row beats granted and not yet drained. A reducer fed by two ports takes rows from them whole, and frees a slot group only at drain.
+     - three_reducer_ports (reads on every port, beat slots), build_range (three_reducers and two_reducers, identical results), round_robin_ports
+   * - 2
+     - The Adagrad bound of bwd_rate_adagrad held a hazard entry for two memory round trips where an Adagrad update holds it for at least three, and left out the write port's 128 commands.
+     - low
+     - The bound holds an entry for three round trips under Adagrad and counts 128 write commands over the update's two writes, which sets the bound at D = 64 to 160,000 updates per 10^6 cycles. The 80% line is kept.
+     - bwd_rate_adagrad (a known issue while the weighted-sum cases and BF16 at D = 1,024 miss)
+   * - 3
+     - No run filled the update unit's 128-deep queues (issue credits, row contexts, the Adagrad RAM queues), so a full queue meeting a claim, a read response and a stop was not shown.
+     - low
+     - A monitor bound into the update unit counts every queue from its ports and reports its watermark and the cycles in which it is full at a claim, a read response and a stop. Six jobs with slow reads, slow state reads, a slow sum, slow AR and slow AW fill the queues and stop on a read error halfway. The issue credits, row items, row contexts and pending updates meet all three events while full. The state words and state writes meet a claim and a read response but no stop, and the state reads and sum requests peak at 127 and 126.
+     - bwd_queue_fill (a known issue for the four queues that miss)
+   * - 4
+     - The reduced inference build has 105,569 flops and 519,375 cells for one port, two reducers and eight lanes, so arrays over 4,096 bits were suspected of sitting in flops outside the RAM wrappers.
+     - medium
+     - Every build's arrays were listed after elaboration. Only the batch positions of the 256 hazard entries in the training builds (two arrays of 8,192 bits) were over 4,096 bits and RAM-shaped, and they are now in RAM, one copy per error source. The reduced inference build has no array over 4,096 bits outside the wrappers, so its flops are pipelines and arrays below the limit. The four-word drain and merge output buffers pass 4,096 bits at 32 lanes and stay in flops, with the reason at each, and the descriptor table of the register unit reaches 8,192 bits at eight jobs.
+     - update unit test, bwd_read_error, bwd_write_error, bwd_compare_builds, make lint, make elab

@@ -402,9 +402,16 @@ hang.
   contexts and 128 claimed updates (from 64) were kept, and a sum of squares of eight elements
   a cycle was taken back, because it raised the weighted-sum rate at D = 64 only from 62,512
   to 79,252.
-- No run is shown to fill the update unit's queues at their depth of 128 (issue credits, row
-  contexts and the Adagrad RAM queues), so a full queue meeting a claim, a read response and a
-  stop is covered by the design review's reading only, not by a test.
+- `bwd_queue_fill` fills the issue credits, the row items, the row contexts and the pending
+  Adagrad updates to 128 and meets a claim, a read response and a stop while each is full. The
+  state words and the state writes reach 128 and meet a claim and a read response there, but
+  no stop. The state reads and the sum requests peak at 127 and 126, because they share the
+  128 issue credits and the 256 hazard entries with the queues around them. The test is listed
+  in `dv/tests/known_issues.txt`.
+- In the largest builds (32 lanes) each reducer's four-word drain buffer (4,324 bits) and the
+  merge unit's four-word output buffer (4,792 bits) are kept in flops over 4,096 bits, because
+  the next unit takes their head in the same cycle. With eight jobs the register unit's
+  descriptor table is 8,192 bits of flops.
 - Distinct rows that share a hazard entry are serialized, which changes timing only. The
   entry is the row index modulo x^8 + x^4 + x^3 + x^2 + 1 over GF(2). From row 0, no two of
   256 rows share an entry at a stride of 2^n, or of 2^n + 1 with n of 8 or more (257, 4,097,
