@@ -421,9 +421,11 @@ hang.
   rows, at most 8 of 256 consecutive rows shared one entry.
 - In a build of three reducers and four ports, reducer 0 reads through ports 0 and 3 and each
   other reducer through one port. Where the ports' reads in flight set the rate, reducer 0
-  gains less than its second port offers, because a slot group fed by two ports is freed only
-  when the reducer drains its chunk. In `three_reducer_ports` ports 0 and 3 carry 11,024 and
-  11,007 reads against 19,382 and 18,922 on ports 1 and 2.
+  gains far less than its second port offers. In `three_reducer_ports` ports 0 and 3 carry
+  11,024 and 11,007 reads against 19,382 and 18,922 on ports 1 and 2, so reducer 0 takes
+  about 15% more rows than the others, not twice as many. The cause has not been traced. A
+  slot group fed by two ports is freed only when the reducer drains its chunk, which holds
+  reducer 0's slots longer than those of the others.
 - Unpacking an INT8 or INT4 row takes one cycle more than its lines need, because the beat
   that carries the scale and bias carries no line.
 - Two mutants (m22 and m25) are waived, because they change only the cycle in which a weighted
