@@ -423,9 +423,10 @@ hang.
   other reducer through one port. Where the ports' reads in flight set the rate, reducer 0
   gains far less than its second port offers. In `three_reducer_ports` ports 0 and 3 carry
   11,024 and 11,007 reads against 19,382 and 18,922 on ports 1 and 2, so reducer 0 takes
-  about 15% more rows than the others, not twice as many. The cause has not been traced. A
-  slot group fed by two ports is freed only when the reducer drains its chunk, which holds
-  reducer 0's slots longer than those of the others.
+  about 15% more rows than the others, not twice as many. Arrived rows wait in the reorder
+  buffers of ports 0 and 3 (about 60 beats for about 300 cycles on average, against none on
+  ports 1 and 2), so the limit lies at reducer 0's input and not in the ports. It has not been
+  traced further.
 - Unpacking an INT8 or INT4 row takes one cycle more than its lines need, because the beat
   that carries the scale and bias carries no line.
 - Two mutants (m22 and m25) are waived, because they change only the cycle in which a weighted
