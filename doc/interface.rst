@@ -26,11 +26,16 @@ compute every expected output from this document. Inside the block each bag is
 cut into chunks of C indices, the chunks are reduced on several reducers at
 once, and a merge tree combines the chunk results in a fixed order.
 
+From version 1.1 each row port can hold a hot-row cache. It answers row reads
+of recently read lines from on-chip memory and passes every other read to the
+port unchanged, so it saves memory bandwidth and latency on hot rows without
+changing any result.
+
 Build parameters
 ----------------
 
-The build parameters below are visible to software through the BUILD0 and
-BUILD1 registers. Every other internal size is fixed and does not change any
+The build parameters below are visible to software through the BUILD0, BUILD1
+and BUILD2 registers. Every other internal size is fixed and does not change any
 result.
 
 .. list-table::
@@ -65,6 +70,10 @@ result.
      - inference, training
      - inference
      - output port, backward jobs
+   * - Cache lines per port
+     - 0, or 256 to 4096, a power of two
+     - 1024
+     - reads answered by the hot-row cache, 0 builds no cache
 
 Ports
 =====
@@ -213,19 +222,32 @@ Row read ports
 Row port p issues up to the build's reads in flight at once. Each read has an
 ARID that no other outstanding read of the same port uses, ARSIZE of 6 (64
 bytes), INCR bursts, an ARADDR that is a multiple of 64 and an ARLEN of at most
-63, and it never crosses a 4 KB boundary. RREADY is high in every cycle outside
-reset, so the memory can return data at any rate. The memory may return reads
-in any order and interleave their beats. An R beat with RRESP of SLVERR or
-DECERR makes the row a read error.
+63, and it never crosses a 4 KB boundary. The memory may return reads in any
+order and interleave their beats. An R beat with RRESP of SLVERR or DECERR makes
+the row a read error.
+
+In a build without a cache, RREADY is high in every cycle outside reset, so the
+memory can return data at any rate. In a build with a cache, the cache's hit
+beats and the memory's beats share one path of one beat a cycle into the block,
+so RREADY may be low while the cache has hit beats to return. Neither kind of
+beat is held back for good.
 
 For every index that is neither padding nor out of range the block reads the
 row's bytes, from its address a to a + S - 1, with S the row size in bytes (see
 Rows below). It issues one read for every 4 KB page that the row touches, and
 each read covers exactly the 64-byte lines of the page that hold bytes of the
-row. A row named twice is read twice. Padding and out-of-range indices are never
-read. The order of reads across rows is not specified. Every port carries
-reads except in a build of three reducers and four ports, where port 3 issues
-none because each reducer takes exactly one port.
+row. Padding and out-of-range indices are never read. The order of reads across
+rows is not specified. Every port carries reads except in a build of three
+reducers and four ports, where port 3 issues none because each reducer takes
+exactly one port.
+
+In a build without a cache, or with the cache disabled, every read reaches the
+port and a row named twice is read twice. With the cache enabled, a read whose
+lines are all held by the port's cache is a hit and issues no AR, so a row
+named twice may be read twice, once or not at all. A read that is not a hit
+reaches the port whole, with the ID, ARADDR and ARLEN given above. Over a run,
+the beats that the memory returns at port p equal the beats of all row reads of
+port p less the port's HITS counter (see Counters under Hot-row cache).
 
 Output stream
 -------------
@@ -276,8 +298,10 @@ exactly the bytes that the write carries, and every beat of a burst has at least
 one strobe set. W beats follow the order of the AW transfers, and the block
 never starts a burst's W beats before its AW transfer. Several bursts are
 outstanding at once. The block chooses the AWIDs, no two outstanding bursts
-share one, and the memory may return B responses in any order. BREADY is high in
-every cycle outside reset.
+share one, and the memory may return B responses in any order. In a build
+without a cache BREADY is high in every cycle outside reset. In a build with a
+cache every cache snoops each burst when its B response arrives (see Coherence
+under Hot-row cache), and BREADY may be low while earlier bursts are snooped.
 
 Pooled rows of one job are written in bag order, but their responses and so
 their arrival in memory are unordered. A forward job completes after the
@@ -308,6 +332,8 @@ as a row read above (64-byte lines of one 4 KB page per read, ARSIZE 6, INCR):
 
 Gradient rows may sit at any byte alignment. In mean pooling the index port
 reads each bag's indices twice, once to count n and once for the updates.
+Table row and state word reads go through port 0's cache like the reads of a
+forward job, and gradient reads never do.
 
 Interrupts
 ----------
@@ -328,6 +354,11 @@ not halted, every pointer and interrupt status is 0 and ``irq_o`` is low. Every
 job in flight is dropped without a completion record, and outstanding AXI
 transactions are abandoned. Memory keeps what was written before the reset.
 
+A reset also empties every hot-row cache. Every line is invalid, nothing is
+pending, pinned or waiting for a hit's data read, and the counters are 0.
+CACHE_CTRL and the pin window registers return to 0, so the cache is disabled
+until you set its enable.
+
 Every AXI and AXI4-Stream partner of the block must be reset with it and drop
 its outstanding transfers, so no response to a transfer from before the reset
 reaches the block after it. A fabric that cannot be reset with the block needs a
@@ -344,9 +375,11 @@ other.
 Registers
 =========
 
-The register map has a global part and one window of 16 registers for each of
-the four rings. Ring r's registers sit at 0x100 + 0x40 x r plus the offset
-given below. Every address outside these is unmapped. Unused bits read 0.
+The register map has a global part, the hot-row cache's pin windows and
+counters, and one window of 16 registers for each of the four rings. Pin window
+w sits at 0x040 + 0x10 x w, the counters of row port p at 0x080 + 0x10 x p, and
+ring r's registers at 0x100 + 0x40 x r, each plus the offset given below. Every
+address outside these is unmapped. Unused bits read 0.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -363,7 +396,7 @@ given below. Every address outside these is unmapped. Unused bits read 0.
    * - 0x004
      - VERSION
      - RO
-     - [31:16] major version, [15:0] minor version. Reads 0x00010000 (version 1.0)
+     - [31:16] major version, [15:0] minor version. Reads 0x00010001 (version 1.1)
    * - 0x008
      - BUILD0
      - RO
@@ -376,9 +409,72 @@ given below. Every address outside these is unmapped. Unused bits read 0.
      - IRQ_SUMMARY
      - RO
      - [3:0] ``irq_o``
+   * - 0x014
+     - BUILD2
+     - RO
+     - [15:0] cache lines per port, 0 in a build without a cache
+   * - 0x020
+     - CACHE_CTRL
+     - RW
+     - [0] enable of every port's cache. Writing 0 while it is 1 also invalidates every cache
+   * - 0x024
+     - CACHE_CMD
+     - WO
+     - write 1 to act, reads 0: [0] invalidate, [1] unpin, [2] clear the counters
 
-The default inference build reads 0x04100804 from BUILD0 and 0x00000100 from
-BUILD1.
+The default inference build reads 0x04100804 from BUILD0, 0x00000100 from
+BUILD1 and 0x00000400 from BUILD2.
+
+.. list-table:: Pin window registers (offset within window w, w = 0 to 3)
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - 0x0
+     - PIN_BASE_LO
+     - RW
+     - window base address [31:6], bits [5:0] read 0
+   * - 0x4
+     - PIN_BASE_HI
+     - RW
+     - window base address [63:32]
+   * - 0x8
+     - PIN_LINES
+     - RW
+     - [31:0] lines in the window
+   * - 0xC
+     - PIN_CTRL
+     - RW
+     - [0] enable
+
+.. list-table:: Cache counters (offset within port p's group, p = 0 to 3)
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - 0x0
+     - LOOKUPS
+     - RO
+     - lines looked up
+   * - 0x4
+     - HITS
+     - RO
+     - beats returned from the cache
+   * - 0x8
+     - PIN_OVERFLOWS
+     - RO
+     - window lines allocated unpinned
+
+Offset 0xC of each counter group is unmapped. The counters of a port that the
+build lacks, and every counter of a build without a cache, read 0. In a build
+without a cache the other cache registers read back what you write and control
+nothing.
 
 .. list-table:: Ring registers (offset within the ring's window)
    :header-rows: 1
@@ -453,9 +549,9 @@ BUILD1.
      - RO
      - error position of the latest error
 
-Every register other than ID, VERSION, BUILD0 and BUILD1 resets to 0. The base
-and size registers take a write only while the ring is disabled and not busy,
-and ignore it otherwise. A write to DESC_SIZE also returns DESC_HEAD and
+Every register other than ID, VERSION and the BUILD registers resets to 0. The
+base and size registers take a write only while the ring is disabled and not
+busy, and ignore it otherwise. A write to DESC_SIZE also returns DESC_HEAD and
 DESC_TAIL to 0, and a write to CPL_SIZE returns CPL_HEAD and CPL_TAIL to 0.
 Write DESC_TAIL and CPL_HEAD only with values below their queue's size.
 
@@ -657,6 +753,14 @@ A descriptor is 128 bytes, little endian. Reserved fields are ignored.
      - 1
      - table format
      - training backward, 0 FP32, 1 BF16
+   * - 0x44
+     - 2
+     - no-allocate
+     - 1 lets the job's reads hit in the cache but allocate no line
+   * - 0x44
+     - 3
+     - invalidate before start
+     - 1 invalidates every port's cache after every earlier job has finished and before the job starts
    * - 0x48
      - 63:0
      - gradient base
@@ -956,6 +1060,294 @@ Rows, state words and gradient rows of one backward job must not share bytes
 shared bytes after the job are not specified, because updates of different
 rows are not ordered.
 
+Hot-row cache
+=============
+
+In a build with a cache, each row port has its own cache between the block's
+row reads and the port. It holds 64-byte lines that earlier reads brought in
+and answers a read whose lines it holds from on-chip memory, with no read at
+the port. Every other read goes to the port unchanged. The cache changes which
+reads reach the port and when they do, and it never changes a result (see
+Results below).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Value
+   * - Lines per port
+     - the build's cache lines (BUILD2), 256 to 4096, a power of two
+   * - Line
+     - 64 bytes at a 64-byte aligned address, one beat of a row port
+   * - Ways
+     - 4
+   * - Sets
+     - lines per port / 4
+   * - Set of a line
+     - the line address (byte address / 64) modulo the number of sets
+   * - Tag
+     - the whole line address
+   * - Pin windows
+     - 4, shared by every port
+   * - Counters
+     - three 32-bit counters per port
+
+A line of the cache is valid when it holds the memory's data, pending when it
+has been allocated and its data is on the way from memory, and invalid
+otherwise. A line address that no way of its set holds as valid or pending is
+absent.
+
+Lookup
+------
+
+The cache applies to the forward row reads of every job and to the table row
+and Adagrad state reads of backward jobs. Gradient reads of backward jobs
+bypass it. While CACHE_CTRL enable is 0, and for a gradient read, a read goes
+to the port unchanged and is neither looked up, counted nor allocated.
+
+Otherwise the cache looks up every line of the read, one line a cycle, and the
+port's LOOKUPS counter adds one for each line.
+
+* The read is a hit when every one of its lines is valid. No AR reaches the
+  port. The cache returns the read's lines from its data memory in address
+  order, as beats with the read's ID, RRESP OKAY and RLAST on the last beat, and
+  the port's HITS counter adds one for each beat. The beats of a hit may be
+  interleaved with beats of other reads.
+* The read is a miss when any of its lines is pending or absent. The whole read
+  goes to the port with its own ID, ARADDR and ARLEN, and every beat of the
+  memory passes back unchanged, with its data, RRESP and RLAST. A read of three
+  lines of which two are valid is a miss and reads all three lines from memory.
+
+A hit's beats wait for their turn on the path that they share with the
+memory's beats. Until a hit has read a line from the data memory, the cache
+keeps that way for it, so the hit returns the data that the line held when the
+hit was found.
+
+Allocation and fills
+--------------------
+
+On a miss, each absent line of the read is allocated as pending, unless the job
+is no-allocate or the line's set has no way to give (see Replacement). Lines of
+the read that are valid or pending are neither allocated again nor written, so
+two reads of one line in flight at once allocate it only once, however close
+together they are. The read that allocated a pending line is its owner, and
+only the owner's beat for that line changes it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Beat of a pending line
+     - Effect on the line
+   * - the owner's beat with OKAY
+     - The data is written into the line, and the line becomes valid. A line that was dropped becomes invalid instead.
+   * - the owner's beat with SLVERR or DECERR
+     - The line becomes invalid.
+   * - a beat of any other read, with any response
+     - none
+
+Every one of these beats is also passed to its read as it arrives, so a fill
+adds no latency. A pending line is dropped when a snoop or an invalidation meets
+it (see Coherence). Its owner's beat then still reaches the owner's read, but
+the data is not kept.
+
+Replacement
+-----------
+
+A line is allocated in the first way that this rule gives:
+
+1. the lowest-numbered invalid way with no hit waiting to read it,
+2. otherwise the least recently used candidate way by the pseudo-LRU rule
+   below, where a candidate is a valid way that is not pinned and has no hit
+   waiting to read it.
+
+When no way qualifies, the line is not allocated and the read goes on as an
+ordinary miss. Pending and pinned ways, and ways with a hit waiting, are never
+replaced. An invalid way with a hit waiting is taken only after the hit has read
+it.
+
+The pseudo-LRU state of a set is three bits. The root bit chooses between the
+pair of ways 0 and 1 and the pair of ways 2 and 3, and each pair has a bit that
+chooses between its two ways. Each bit points to the side used less recently.
+Every lookup that finds its line valid or pending, and every allocation, sets
+the bits on the path to the way so that they point away from it. To choose a
+victim, the cache walks from the root to the side each bit points to, or to the
+other side when the side pointed to holds no candidate.
+
+Pinning
+-------
+
+Four pin windows keep the lines of your hottest rows in every port's cache.
+Window w is a range of PIN_LINES lines from the line address of PIN_BASE, and
+it applies while its PIN_CTRL enable is set. Line address L is inside the
+window when (L - base line address) modulo 2^58 is below PIN_LINES. A window of
+0 lines holds no line, and a window that runs past the top of the address space
+continues from address 0.
+
+A line that is allocated inside an enabled window is pinned. A pinned line is
+never replaced, so once its first read has filled it, it stays until it is
+invalidated (by a snoop, an invalidation, clearing the enable or a reset) or
+unpinned. At most three of a set's four ways are pinned. A window line whose
+set already has three pinned ways, valid or pending, is allocated unpinned and
+the port's PIN_OVERFLOWS counter adds one. A pinned line that becomes invalid
+loses its pin, and its next read allocates and pins it again.
+
+Only allocation pins a line. There is no prefetch, so a window line is pinned by
+its first read after the window is enabled, and a line that was already valid
+or pending when the window was set stays unpinned. A change to a window applies
+to lines allocated after the register write, and a line whose lookup overlaps
+the write may be pinned under the old or the new window. Because a window's
+base and size take three register writes, clear the window's enable while you
+change them.
+
+A window of consecutive lines puts at most ceil(PIN_LINES / sets) lines into
+any one set, so a window of up to three quarters of a port's lines never
+overflows. For example, if software remaps its hottest IDs to the first rows of
+a table, one window from the table base over those rows pins them.
+
+No-allocate
+-----------
+
+A job whose descriptor has the no-allocate bit set looks up its reads and hits
+like any other job, but a miss allocates no line, inside a pin window or not.
+Use it for a table that is cold or read only once, so that its reads do not
+replace lines that other jobs use.
+
+Enable and commands
+-------------------
+
+CACHE_CTRL enable is 0 after reset. While it is 0 no read is looked up, counted
+or allocated. When you set it, lookups start with the next read, on an empty
+cache. When you clear it, every cache is invalidated as by the invalidate
+command, and hits already found still return their data.
+
+A write of 1 to a CACHE_CMD bit acts on every port's cache as soon as the write
+completes. You may set several bits in one write, and they act together.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - CACHE_CMD bit
+     - Action
+   * - [0] invalidate
+     - Every valid line becomes invalid and loses its pin, and every pending line is dropped, including allocations still being looked up. Hits already found still return their data.
+   * - [1] unpin
+     - Every pinned bit is cleared, of valid and pending lines alike, and the lines stay as ordinary lines. The windows keep their settings, so lines allocated later inside an enabled window are pinned again. To stop pinning, clear the windows' enables first.
+   * - [2] clear
+     - Every counter of every port becomes 0. A count in the cycle of the clear is lost.
+
+A read that the cache accepts after one of these writes is treated under the
+new setting, and a read whose lookup overlaps the write may be treated under
+the old one or the new one.
+
+Counters
+--------
+
+Each port has three 32-bit counters that wrap from 2^32 - 1 to 0. A reset and
+the clear command set them to 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Counter
+     - Adds one for
+   * - LOOKUPS
+     - every line looked up, in hits and misses alike. Reads that are not looked up (enable clear, gradient reads) add nothing.
+   * - HITS
+     - every beat that the cache returns from its data memory, including beats of a hit found before the enable was cleared or the cache invalidated
+   * - PIN_OVERFLOWS
+     - every window line allocated unpinned because three ways of its set were already pinned
+
+Between a clear and a read of the counters at which port p has no read in
+flight, and with fewer than 2^32 beats in between, the counters satisfy
+
+   memory beats at port p = beats of all row reads of port p - HITS of port p,
+
+where the memory beats are the R beats that the memory returned at the port
+and the beats of all row reads are ARLEN + 1 summed over every row read that
+the block made for its jobs at port p (see Row read ports), whether looked up
+or not. The counters are per port, not per job, so the identity holds for one
+job only when jobs run one at a time.
+
+Coherence
+---------
+
+A read never returns data older than a write that completed before the block
+made the read. For the block's own writes this holds by itself. For every other
+writer it holds once the cache has been invalidated after the write.
+
+Writes of the block
+~~~~~~~~~~~~~~~~~~~
+
+In the training variant every cache snoops every burst of the write port
+(pooled rows, table rows and Adagrad state words) when its B response arrives.
+The snoop takes one line of the burst a cycle, so a burst of n lines takes n
+cycles. It makes every valid line of the burst invalid and drops every pending
+line of the burst, including allocations still being looked up. The block acts
+on the response, in the hazard table and for job completion, only when every
+cache has finished its snoop. A read that the block makes after that cannot hit
+data from before the write, and a fill that was in flight at the snoop still
+reaches its own read, which was made before the write completed, but is not
+kept. The snoop runs whether the cache is enabled or not.
+
+The snoop waits for the write response, not the AW transfer, because distinct
+rows share lines. The Adagrad state words of 16 rows share a line, and so do
+small rows at small strides. A read of another row can fill the line from
+memory after the AW has left and before the write lands, and only a snoop at
+the response removes those old bytes.
+
+Writes of other masters
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The cache does not see writes of the processor or of other masters. After such
+a write to lines that a later job reads, invalidate the caches before that job
+reads them, in one of these ways:
+
+* Set the invalidate-before-start bit in the job's descriptor. The job waits
+  until every job admitted before it has finished, every port's cache is then
+  invalidated, and the job starts. This orders the invalidation with the ring,
+  so you can write the table, then the descriptor, and ring the doorbell. The
+  bit orders the job in the same way in a build without a cache or with the
+  cache disabled. Whether a job that ends with a descriptor error invalidates
+  is not specified, because it reads nothing and an invalidation changes no
+  result.
+* Write the invalidate bit of CACHE_CMD while no job that reads those lines is
+  in flight.
+* Clear CACHE_CTRL enable.
+
+An invalidation also removes pinned lines. Their next reads fill and pin them
+again while their windows are enabled.
+
+Backward jobs
+~~~~~~~~~~~~~
+
+Backward jobs read table rows and Adagrad state words through port 0's cache,
+and their writes are snooped like any other. The hazard table lets an update
+read a row only after the previous update of the same row has had its write
+responses, and those responses are acted on only after the snoop. The read
+therefore misses and reads the row and state from memory, as written by the
+previous update. A forward job that reads pooled rows or table rows that an
+earlier job of the training variant wrote sees the written data, provided that
+it starts after the writer has finished, as required under Concurrent requests.
+
+Results
+-------
+
+The cache never changes data and never raises an error of its own, and the
+beats of a hit always carry OKAY. Every pooled row, completion record and table
+image is the same with the cache absent, disabled, cold, warm or pinned, under
+any memory timing, so you compute expected outputs without regard to the cache.
+The cache shows only in which reads reach the row ports and when, in RREADY and
+BREADY, in the counters and in the time that a job takes.
+
+A line whose read failed is never kept, so a line that the memory fails on every
+read fails every read of the block, as in a build without a cache. A line that
+was kept before the memory began to fail it is returned from the cache without
+an error.
+
 Errors
 ======
 
@@ -1012,7 +1404,8 @@ An offset error at bag f means that bag f itself reads no index. Errors in bags
 after f are never reported. The block may still read offsets, indices, weights
 and rows of bags after f, and it completes every read it has issued before it
 writes the record. A memory error applies to every read of the failing
-beat, so an index whose row is read twice fails both times.
+beat, so an index whose row is read twice fails both times, whether or not the
+block has a cache.
 
 An out-of-range index under the zero policy is not an error. The job completes
 with status 0x00, the bag's beats carry the zeroed flag and the record's zeroed
@@ -1119,6 +1512,42 @@ Concurrent requests
    * - Base or size write while the ring is enabled or busy
      - Ignored.
 
+In a build with a cache, these requests can meet on one line of a port's cache.
+Every outcome leaves the results unchanged (see Results under Hot-row cache).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests that meet on one line
+     - Outcome
+   * - A read of a line whose fill is in flight
+     - The line is pending, so the read misses and goes to the port without allocating. Reads looked up after the owner's OKAY beat has made the line valid hit.
+   * - Two misses of one line, however close together
+     - Only the first allocates the line, and only its beat fills it. The second is forwarded to the port and its beat is only passed to its read.
+   * - A hit waiting for its data read, and a miss that needs a way of the same set
+     - The way that the hit will read is not replaced until the hit has read it, so the hit returns the data it found. The miss takes another way or allocates nothing.
+   * - A snoop and a fill of a line of the written burst
+     - The line is dropped. The fill is delivered to its own read but not kept, and the line becomes invalid.
+   * - A snoop and a hit on a line of the written burst
+     - A hit found before the snoop has finished may return the data from before the write, because its read was made before the write completed. A read made after the block has acted on the write response misses.
+   * - A snoop and an allocation of a line of the burst still being looked up
+     - The allocation is dropped like any pending line.
+   * - Invalidate, or clearing the enable, in mid-traffic
+     - Valid lines become invalid and pending lines are dropped, including allocations still being looked up. Hits already found return their data and count in HITS. Fills in flight reach their reads and are not kept.
+   * - Unpin in mid-traffic
+     - Pinned lines, valid or pending, become ordinary lines and can be replaced. Lines allocated afterwards inside an enabled window are pinned again.
+   * - A pin window written while its lines are in flight
+     - Lines already allocated keep the pin they were given. The change applies to lines allocated after the write.
+   * - SLVERR or DECERR on the owner's beat of a pending line
+     - The beat reaches its read, which fails as a read error. The line becomes invalid. Other reads of the line in flight are unaffected and get their own beats from memory.
+   * - SLVERR or DECERR on another read's beat of a pending line
+     - The beat reaches its read, which fails as a read error, and the line is unchanged. The owner's OKAY beat still fills it.
+   * - Invalidate before start, a CACHE_CMD invalidate and clearing the enable in one cycle
+     - One invalidation results.
+   * - Reset in mid-traffic
+     - Every line becomes invalid, nothing is pending, pinned or waiting, the counters are 0 and CACHE_CTRL and the windows are 0. Beats of reads from before the reset must not reach the block (see Clock and reset).
+
 Performance
 ===========
 
@@ -1149,6 +1578,14 @@ later chunk of the same group then reaches the reducer behind it in issue
 order, and up to two chunks hold one group at a time. In a build of two
 reducers and four ports, two ports feed each reducer, so a group is held until
 the reducer drains its chunk.
+
+The hot-row cache saves memory bandwidth and latency on rows that jobs read
+again while their lines are held, because a hit issues no memory read and its
+data arrives without a memory round trip. It does not raise a port's delivery rate, which
+stays one beat a cycle, because hit beats and memory beats share the path into
+the block. The targets above also hold with the cache enabled on tables large
+enough that almost no read hits, and a job on a hot workload takes no more
+cycles with the cache than without it.
 
 Ordering inside the block
 =========================
