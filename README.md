@@ -52,7 +52,8 @@ backward jobs, which update FP32 or BF16 tables with SGD or row-wise Adagrad.
 
 - Four descriptor rings in memory with doorbells, in-order completion queues, error records,
   one interrupt and one software abort per ring, behind an APB4 register block
-  (`sw/cur_sls_regs.h`).
+  (`sw/cur_sls_regs.h`) that also holds the hot-row cache's control, command, pin window and
+  counter registers.
 - Tables at any base, row count and byte stride, dimension 1 to 1,024, 32- or 64-bit offsets
   and indices, optional FP32 per-sample weights, a padding index, and a per-job bounds policy
   (zero the row and flag it, or abort the job).
@@ -66,10 +67,18 @@ backward jobs, which update FP32 or BF16 tables with SGD or row-wise Adagrad.
   batch order. A 256-entry row-hazard table with a 64-place parked store keeps updates of one
   row in batch order while other rows proceed, and the Adagrad sum, square root and divide
   follow the specified order of roundings.
+- Hot-row cache (version 1.1): a four-way read cache of 64-byte lines on each row port
+  (1,024 lines, 64 KB, in the default build), which answers reads of lines it holds without
+  a memory read and passes every other read to memory unchanged. Four pin windows keep the
+  hottest rows resident, a descriptor bit stops a job from allocating, and another
+  invalidates every cache before its job starts. Each port counts lines looked up, beats hit
+  and pin overflows. The training variant's own writes are snooped at their write response,
+  and results are specified to be the same with the cache absent, disabled, cold or warm.
 - Build parameters: 1, 2 or 4 read ports, 2 to 16 reducers, 8, 16 or 32 lanes, 32 to 256
-  reads in flight per port, 2 to 8 jobs in flight. The shipped builds are the default,
-  reduced, smallest and largest builds of each variant (`syn/builds`), and seven more inference
-  builds across the range are linted, elaborated and compared with the default build.
+  reads in flight per port, 2 to 8 jobs in flight, and no cache or 256 to 4,096 cache lines
+  per port. The shipped builds are the default, reduced, smallest and largest builds of each
+  variant (`syn/builds`), and seven more inference builds across the range are linted,
+  elaborated and compared with the default build.
 
 The interface specification, the design review, the ordering models and the formal proofs
 are in `doc/`.
