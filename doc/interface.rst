@@ -245,9 +245,9 @@ In a build without a cache, or with the cache disabled, every read reaches the
 port and a row named twice is read twice. With the cache enabled, a read whose
 lines are all held by the port's cache is a hit and issues no AR, so a row
 named twice may be read twice, once or not at all. A read that is not a hit
-reaches the port whole, with the ID, ARADDR and ARLEN given above. Over a run,
-the beats that the memory returns at port p equal the beats of all row reads of
-port p less the port's HITS counter (see Counters under Hot-row cache).
+reaches the port whole, with the ID, ARADDR and ARLEN given above. The port's
+HITS counter gives the beats that were not read from memory (see Counters under
+Hot-row cache).
 
 Output stream
 -------------
@@ -1104,35 +1104,27 @@ Lookup
 The cache applies to the forward row reads of every job and to the table row
 and Adagrad state reads of backward jobs. Gradient reads of backward jobs
 bypass it. While CACHE_CTRL enable is 0, and for a gradient read, a read goes
-to the port unchanged and is neither looked up, counted nor allocated.
+to the port unchanged and is not looked up.
 
-Otherwise the cache looks up every line of the read, one line a cycle, and the
-port's LOOKUPS counter adds one for each line.
+Otherwise the cache looks up every line of the read, one line a cycle.
 
 * The read is a hit when every one of its lines is valid. No AR reaches the
   port. The cache returns the read's lines from its data memory in address
-  order, as beats with the read's ID, RRESP OKAY and RLAST on the last beat, and
-  the port's HITS counter adds one for each beat. The beats of a hit may be
-  interleaved with beats of other reads.
+  order, as beats with the read's ID, RRESP OKAY and RLAST on the last beat. The
+  beats of a hit may be interleaved with beats of other reads.
 * The read is a miss when any of its lines is pending or absent. The whole read
   goes to the port with its own ID, ARADDR and ARLEN, and every beat of the
   memory passes back unchanged, with its data, RRESP and RLAST. A read of three
   lines of which two are valid is a miss and reads all three lines from memory.
-
-A hit's beats wait for their turn on the path that they share with the
-memory's beats. Until a hit has read a line from the data memory, the cache
-keeps that way for it, so the hit returns the data that the line held when the
-hit was found.
 
 Allocation and fills
 --------------------
 
 On a miss, each absent line of the read is allocated as pending, unless the job
 is no-allocate or the line's set has no way to give (see Replacement). Lines of
-the read that are valid or pending are neither allocated again nor written, so
-two reads of one line in flight at once allocate it only once, however close
-together they are. The read that allocated a pending line is its owner, and
-only the owner's beat for that line changes it.
+the read that are valid or pending are neither allocated again nor written. The
+read that allocated a pending line is its owner, and only the owner's beat for
+that line changes it.
 
 .. list-table::
    :header-rows: 1
@@ -1164,8 +1156,10 @@ A line is allocated in the first way that this rule gives:
 
 When no way qualifies, the line is not allocated and the read goes on as an
 ordinary miss. Pending and pinned ways, and ways with a hit waiting, are never
-replaced. An invalid way with a hit waiting is taken only after the hit has read
-it.
+replaced. A hit holds each way it will read from the moment it is found
+until its beat is read from the data memory, because its beats share the path
+into the block with the memory's beats. An invalid way with a hit waiting is
+taken only after the hit has read it.
 
 The pseudo-LRU state of a set is three bits. The root bit chooses between the
 pair of ways 0 and 1 and the pair of ways 2 and 3, and each pair has a bit that
@@ -1179,8 +1173,8 @@ Pinning
 -------
 
 Four pin windows keep the lines of your hottest rows in every port's cache.
-Window w is a range of PIN_LINES lines from the line address of PIN_BASE, and
-it applies while its PIN_CTRL enable is set. Line address L is inside the
+Window w is a range of PIN_LINES lines from the line address that PIN_BASE_HI
+and PIN_BASE_LO give, and it applies while its PIN_CTRL enable is set. Line address L is inside the
 window when (L - base line address) modulo 2^58 is below PIN_LINES. A window of
 0 lines holds no line, and a window that runs past the top of the address space
 continues from address 0.
@@ -1195,11 +1189,9 @@ loses its pin, and its next read allocates and pins it again.
 
 Only allocation pins a line. There is no prefetch, so a window line is pinned by
 its first read after the window is enabled, and a line that was already valid
-or pending when the window was set stays unpinned. A change to a window applies
-to lines allocated after the register write, and a line whose lookup overlaps
-the write may be pinned under the old or the new window. Because a window's
-base and size take three register writes, clear the window's enable while you
-change them.
+or pending when the window was set stays unpinned. Because a window's base and
+size take three register writes, clear the window's enable while you change
+them.
 
 A window of consecutive lines puts at most ceil(PIN_LINES / sets) lines into
 any one set, so a window of up to three quarters of a port's lines never
@@ -1217,10 +1209,9 @@ replace lines that other jobs use.
 Enable and commands
 -------------------
 
-CACHE_CTRL enable is 0 after reset. While it is 0 no read is looked up, counted
-or allocated. When you set it, lookups start with the next read, on an empty
-cache. When you clear it, every cache is invalidated as by the invalidate
-command, and hits already found still return their data.
+CACHE_CTRL enable is 0 after reset. When you set it, lookups start with the
+next read, and no line is valid. When you clear it, every cache is invalidated
+as by the invalidate command, and later reads go to the port without a lookup.
 
 A write of 1 to a CACHE_CMD bit acts on every port's cache as soon as the write
 completes. You may set several bits in one write, and they act together.
@@ -1232,7 +1223,7 @@ completes. You may set several bits in one write, and they act together.
    * - CACHE_CMD bit
      - Action
    * - [0] invalidate
-     - Every valid line becomes invalid and loses its pin, and every pending line is dropped, including allocations still being looked up. Hits already found still return their data.
+     - Every valid line becomes invalid and loses its pin, and every pending line is dropped, including allocations still being looked up.
    * - [1] unpin
      - Every pinned bit is cleared, of valid and pending lines alike, and the lines stay as ordinary lines. The windows keep their settings, so lines allocated later inside an enabled window are pinned again. To stop pinning, clear the windows' enables first.
    * - [2] clear
@@ -1261,8 +1252,9 @@ the clear command set them to 0.
    * - PIN_OVERFLOWS
      - every window line allocated unpinned because three ways of its set were already pinned
 
-Between a clear and a read of the counters at which port p has no read in
-flight, and with fewer than 2^32 beats in between, the counters satisfy
+Take a clear and a later read of the counters, at both of which port p has no
+read in flight, with fewer than 2^32 beats at the port in between. Over that
+interval
 
    memory beats at port p = beats of all row reads of port p - HITS of port p,
 
@@ -1299,10 +1291,10 @@ small rows at small strides. A read of another row can fill the line from
 memory after the AW has left and before the write lands, and only a snoop at
 the response removes those old bytes.
 
-Writes of other masters
-~~~~~~~~~~~~~~~~~~~~~~~
+Other writers
+~~~~~~~~~~~~~
 
-The cache does not see writes of the processor or of other masters. After such
+The cache does not see writes of the processor or of other AXI managers. After such
 a write to lines that a later job reads, invalidate the caches before that job
 reads them, in one of these ways:
 
@@ -1314,12 +1306,8 @@ reads them, in one of these ways:
   cache disabled. Whether a job that ends with a descriptor error invalidates
   is not specified, because it reads nothing and an invalidation changes no
   result.
-* Write the invalidate bit of CACHE_CMD while no job that reads those lines is
-  in flight.
-* Clear CACHE_CTRL enable.
-
-An invalidation also removes pinned lines. Their next reads fill and pin them
-again while their windows are enabled.
+* Write the invalidate bit of CACHE_CMD, or clear CACHE_CTRL enable and set it
+  again, after the write has completed and before you submit the job.
 
 Backward jobs
 ~~~~~~~~~~~~~
@@ -1526,21 +1514,19 @@ Every outcome leaves the results unchanged (see Results under Hot-row cache).
    * - Two misses of one line, however close together
      - Only the first allocates the line, and only its beat fills it. The second is forwarded to the port and its beat is only passed to its read.
    * - A hit waiting for its data read, and a miss that needs a way of the same set
-     - The way that the hit will read is not replaced until the hit has read it, so the hit returns the data it found. The miss takes another way or allocates nothing.
-   * - A snoop and a fill of a line of the written burst
+     - The way that the hit will read is not replaced until the hit has read it, so the hit returns the data that the line held when the hit was found. The miss takes another way or allocates nothing.
+   * - A snoop and a fill of a line of the written burst, allocated or still being looked up
      - The line is dropped. The fill is delivered to its own read but not kept, and the line becomes invalid.
    * - A snoop and a hit on a line of the written burst
      - A hit found before the snoop has finished may return the data from before the write, because its read was made before the write completed. A read made after the block has acted on the write response misses.
-   * - A snoop and an allocation of a line of the burst still being looked up
-     - The allocation is dropped like any pending line.
    * - Invalidate, or clearing the enable, in mid-traffic
-     - Valid lines become invalid and pending lines are dropped, including allocations still being looked up. Hits already found return their data and count in HITS. Fills in flight reach their reads and are not kept.
+     - Hits already found return the data they found. Fills in flight reach their reads and are not kept.
    * - Unpin in mid-traffic
-     - Pinned lines, valid or pending, become ordinary lines and can be replaced. Lines allocated afterwards inside an enabled window are pinned again.
+     - A line allocated in a lookup that overlaps the unpin may keep its pin. Every other pinned line, valid or pending, becomes an ordinary line.
    * - A pin window written while its lines are in flight
-     - Lines already allocated keep the pin they were given. The change applies to lines allocated after the write.
+     - Lines already allocated keep the pin they were given, and the change applies to lines allocated after the write. A line whose lookup overlaps the write may be pinned under the old or the new window.
    * - SLVERR or DECERR on the owner's beat of a pending line
-     - The beat reaches its read, which fails as a read error. The line becomes invalid. Other reads of the line in flight are unaffected and get their own beats from memory.
+     - The beat reaches its read, which fails as a read error, and the line becomes invalid. Other reads of the line in flight get their own beats from memory.
    * - SLVERR or DECERR on another read's beat of a pending line
      - The beat reaches its read, which fails as a read error, and the line is unchanged. The owner's OKAY beat still fills it.
    * - Invalidate before start, a CACHE_CMD invalidate and clearing the enable in one cycle
