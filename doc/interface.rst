@@ -1567,11 +1567,12 @@ the reducer drains its chunk.
 
 The hot-row cache saves memory bandwidth and latency on rows that jobs read
 again while their lines are held, because a hit issues no memory read and its
-data arrives without a memory round trip. It does not raise a port's delivery rate, which
-stays one beat a cycle, because hit beats and memory beats share the path into
-the block. The targets above also hold with the cache enabled on tables large
-enough that almost no read hits, and a job on a hot workload takes no more
-cycles with the cache than without it.
+data arrives without a memory round trip. It does not raise a port's delivery
+rate, which stays one beat a cycle, because hit beats and memory beats share
+the path into the block. The targets above are specified with the cache
+disabled, and also with the cache enabled on tables large enough that fewer
+than 1% of reads hit. On a hot workload a job is to take no more cycles with
+the cache than without it.
 
 Ordering inside the block
 =========================
