@@ -1195,7 +1195,7 @@ them.
 
 A window of consecutive lines puts at most ceil(PIN_LINES / sets) lines into
 any one set, so a window of up to three quarters of a port's lines never
-overflows. For example, if software remaps its hottest IDs to the first rows of
+overflows on its own. For example, if software remaps its hottest IDs to the first rows of
 a table, one window from the table base over those rows pins them.
 
 No-allocate
@@ -1512,7 +1512,7 @@ Every outcome leaves the results unchanged (see Results under Hot-row cache).
    * - A read of a line whose fill is in flight
      - The line is pending, so the read misses and goes to the port without allocating. Reads looked up after the owner's OKAY beat has made the line valid hit.
    * - Two misses of one line, however close together
-     - Only the first allocates the line, and only its beat fills it. The second is forwarded to the port and its beat is only passed to its read.
+     - The line is allocated once, by the first of them that may allocate, and only that read's beat fills it. The other read is forwarded to the port, and its beat only reaches that read.
    * - A hit waiting for its data read, and a miss that needs a way of the same set
      - The way that the hit will read is not replaced until the hit has read it, so the hit returns the data that the line held when the hit was found. The miss takes another way or allocates nothing.
    * - A snoop and a fill of a line of the written burst, allocated or still being looked up
