@@ -241,13 +241,12 @@ rows is not specified. Every port carries reads except in a build of three
 reducers and four ports, where port 3 issues none because each reducer takes
 exactly one port.
 
-In a build without a cache, or with the cache disabled, every read reaches the
-port and a row named twice is read twice. With the cache enabled, a read whose
-lines are all held by the port's cache is a hit and issues no AR, so a row
-named twice may be read twice, once or not at all. A read that is not a hit
-reaches the port whole, with the ID, ARADDR and ARLEN given above. The port's
-HITS counter gives the beats that were not read from memory (see Counters under
-Hot-row cache).
+In a build without a cache, or with the cache disabled, all reads reach the port
+and a row named twice is read twice. With the cache enabled, a read whose lines
+are all held by the port's cache is a hit and issues no AR, so a row named twice
+may be read twice, once or not at all. A read that is not a hit reaches the port
+whole, with the ID, ARADDR and ARLEN given above. The port's HITS counter gives
+the beats that were not read from memory (see Counters under Hot-row cache).
 
 Output stream
 -------------
@@ -300,7 +299,7 @@ never starts a burst's W beats before its AW transfer. Several bursts are
 outstanding at once. The block chooses the AWIDs, no two outstanding bursts
 share one, and the memory may return B responses in any order. In a build
 without a cache BREADY is high in every cycle outside reset. In a build with a
-cache every cache snoops each burst when its B response arrives (see Coherence
+cache the caches snoop each burst when its B response arrives (see Coherence
 under Hot-row cache), and BREADY may be low while earlier bursts are snooped.
 
 Pooled rows of one job are written in bag order, but their responses and so
@@ -354,7 +353,7 @@ not halted, every pointer and interrupt status is 0 and ``irq_o`` is low. Every
 job in flight is dropped without a completion record, and outstanding AXI
 transactions are abandoned. Memory keeps what was written before the reset.
 
-A reset also empties every hot-row cache. Every line is invalid, nothing is
+A reset also empties the hot-row caches. All lines are invalid, nothing is
 pending, pinned or waiting for a hit's data read, and the counters are 0.
 CACHE_CTRL and the pin window registers return to 0, so the cache is disabled
 until you set its enable.
@@ -416,7 +415,7 @@ address outside these is unmapped. Unused bits read 0.
    * - 0x020
      - CACHE_CTRL
      - RW
-     - [0] enable of every port's cache. Writing 0 while it is 1 also invalidates every cache
+     - [0] enable of the caches of all ports. Writing 0 while it is 1 also invalidates them
    * - 0x024
      - CACHE_CMD
      - WO
@@ -760,7 +759,7 @@ A descriptor is 128 bytes, little endian. Reserved fields are ignored.
    * - 0x44
      - 3
      - invalidate before start
-     - 1 invalidates every port's cache after every earlier job has finished and before the job starts
+     - 1 invalidates the caches of all ports after the earlier jobs have finished and before the job starts
    * - 0x48
      - 63:0
      - gradient base
@@ -1063,12 +1062,11 @@ rows are not ordered.
 Hot-row cache
 =============
 
-In a build with a cache, each row port has its own cache between the block's
-row reads and the port. It holds 64-byte lines that earlier reads brought in
-and answers a read whose lines it holds from on-chip memory, with no read at
-the port. Every other read goes to the port unchanged. The cache changes which
-reads reach the port and when they do, and it never changes a result (see
-Results below).
+In a build with a cache, each row port has its own cache between the block's row
+reads and the port. It holds 64-byte lines that earlier reads brought in and
+answers a read whose lines it holds from on-chip memory, with no read at the
+port. Other reads go to the port unchanged. The cache changes which reads reach
+the port and when they do, but not a result (see Results below).
 
 .. list-table::
    :header-rows: 1
@@ -1089,7 +1087,7 @@ Results below).
    * - Tag
      - the whole line address
    * - Pin windows
-     - 4, shared by every port
+     - 4, shared by all ports
    * - Counters
      - three 32-bit counters per port
 
@@ -1101,21 +1099,21 @@ absent.
 Lookup
 ------
 
-The cache applies to the forward row reads of every job and to the table row
-and Adagrad state reads of backward jobs. Gradient reads of backward jobs
-bypass it. While CACHE_CTRL enable is 0, and for a gradient read, a read goes
-to the port unchanged and is not looked up.
+The cache applies to the row reads of forward jobs and to the table row and
+Adagrad state reads of backward jobs. Gradient reads of backward jobs bypass it.
+While CACHE_CTRL enable is 0, and for a gradient read, a read goes to the port
+unchanged and is not looked up.
 
 Otherwise the cache looks up every line of the read, one line a cycle.
 
-* The read is a hit when every one of its lines is valid. No AR reaches the
+* The read is a hit when all of its lines are valid. No AR reaches the
   port. The cache returns the read's lines from its data memory in address
   order, as beats with the read's ID, RRESP OKAY and RLAST on the last beat. The
   beats of a hit may be interleaved with beats of other reads.
 * The read is a miss when any of its lines is pending or absent. The whole read
-  goes to the port with its own ID, ARADDR and ARLEN, and every beat of the
-  memory passes back unchanged, with its data, RRESP and RLAST. A read of three
-  lines of which two are valid is a miss and reads all three lines from memory.
+  goes to the port with its ID, ARADDR and ARLEN, and each beat of the memory
+  passes back unchanged, with its data, RRESP and RLAST. A read of three lines
+  of which two are valid is a miss and reads all three lines from memory.
 
 Allocation and fills
 --------------------
@@ -1139,10 +1137,10 @@ that line changes it.
    * - a beat of any other read, with any response
      - none
 
-Every one of these beats is also passed to its read as it arrives, so a fill
-adds no latency. A pending line is dropped when a snoop or an invalidation meets
-it (see Coherence). Its owner's beat then still reaches the owner's read, but
-the data is not kept.
+Each of these beats is also passed to its read as it arrives, so a fill adds no
+latency. A pending line is dropped when a snoop or an invalidation meets it (see
+Coherence). Its owner's beat then still reaches the owner's read, but the data
+is not kept.
 
 Replacement
 -----------
@@ -1164,20 +1162,20 @@ taken only after the hit has read it.
 The pseudo-LRU state of a set is three bits. The root bit chooses between the
 pair of ways 0 and 1 and the pair of ways 2 and 3, and each pair has a bit that
 chooses between its two ways. Each bit points to the side used less recently.
-Every lookup that finds its line valid or pending, and every allocation, sets
-the bits on the path to the way so that they point away from it. To choose a
-victim, the cache walks from the root to the side each bit points to, or to the
-other side when the side pointed to holds no candidate.
+Each lookup that finds its line valid or pending, and each allocation, sets the
+bits on the path to the way so that they point away from it. To choose a victim,
+the cache walks from the root to the side each bit points to, or to the other
+side when the side pointed to holds no candidate.
 
 Pinning
 -------
 
-Four pin windows keep the lines of your hottest rows in every port's cache.
-Window w is a range of PIN_LINES lines from the line address that PIN_BASE_HI
-and PIN_BASE_LO give, and it applies while its PIN_CTRL enable is set. Line address L is inside the
-window when (L - base line address) modulo 2^58 is below PIN_LINES. A window of
-0 lines holds no line, and a window that runs past the top of the address space
-continues from address 0.
+Four pin windows keep the lines of your hottest rows in the caches. Window w is
+a range of PIN_LINES lines from the line address that PIN_BASE_HI and
+PIN_BASE_LO give, and it applies while its PIN_CTRL enable is set. Line address
+L is inside the window when (L - base line address) modulo 2^58 is below
+PIN_LINES. A window of 0 lines holds no line, and a window that runs past the
+top of the address space continues from address 0.
 
 A line that is allocated inside an enabled window is pinned. A pinned line is
 never replaced, so once its first read has filled it, it stays until it is
@@ -1193,9 +1191,9 @@ or pending when the window was set stays unpinned. Because a window's base and
 size take three register writes, clear the window's enable while you change
 them.
 
-A window of consecutive lines puts at most ceil(PIN_LINES / sets) lines into
-any one set, so a window of up to three quarters of a port's lines never
-overflows on its own. For example, if software remaps its hottest IDs to the first rows of
+A window of consecutive lines puts at most ceil(PIN_LINES / sets) lines into any
+one set, so a window of up to three quarters of a port's lines never overflows
+on its own. For example, if software remaps its hottest IDs to the first rows of
 a table, one window from the table base over those rows pins them.
 
 No-allocate
@@ -1210,11 +1208,11 @@ Enable and commands
 -------------------
 
 CACHE_CTRL enable is 0 after reset. When you set it, lookups start with the
-next read, and no line is valid. When you clear it, every cache is invalidated
+next read, and no line is valid. When you clear it, the caches are invalidated
 as by the invalidate command, and later reads go to the port without a lookup.
 
-A write of 1 to a CACHE_CMD bit acts on every port's cache as soon as the write
-completes. You may set several bits in one write, and they act together.
+A write of 1 to a CACHE_CMD bit acts on the caches of all ports as soon as the
+write completes. You may set several bits in one write, and they act together.
 
 .. list-table::
    :header-rows: 1
@@ -1223,11 +1221,11 @@ completes. You may set several bits in one write, and they act together.
    * - CACHE_CMD bit
      - Action
    * - [0] invalidate
-     - Every valid line becomes invalid and loses its pin, and every pending line is dropped, including allocations still being looked up.
+     - Valid lines become invalid and lose their pins, and pending lines are dropped, including allocations still being looked up.
    * - [1] unpin
-     - Every pinned bit is cleared, of valid and pending lines alike, and the lines stay as ordinary lines. The windows keep their settings, so lines allocated later inside an enabled window are pinned again. To stop pinning, clear the windows' enables first.
+     - The pinned bits of valid and pending lines are cleared, and the lines stay as ordinary lines. The windows keep their settings, so lines allocated later inside an enabled window are pinned again. To stop pinning, clear the windows' enables first.
    * - [2] clear
-     - Every counter of every port becomes 0. A count in the cycle of the clear is lost.
+     - The counters of all ports become 0. A count in the cycle of the clear is lost.
 
 A read that the cache accepts after one of these writes is treated under the
 new setting, and a read whose lookup overlaps the write may be treated under
@@ -1246,11 +1244,11 @@ the clear command set them to 0.
    * - Counter
      - Adds one for
    * - LOOKUPS
-     - every line looked up, in hits and misses alike. Reads that are not looked up (enable clear, gradient reads) add nothing.
+     - each line looked up, in hits and misses alike. Reads that are not looked up (enable clear, gradient reads) add nothing.
    * - HITS
-     - every beat that the cache returns from its data memory, including beats of a hit found before the enable was cleared or the cache invalidated
+     - each beat that the cache returns from its data memory, including beats of a hit found before the enable was cleared or the cache invalidated
    * - PIN_OVERFLOWS
-     - every window line allocated unpinned because three ways of its set were already pinned
+     - each window line allocated unpinned because three ways of its set were already pinned
 
 Take a clear and a later read of the counters, at both of which port p has no
 read in flight, with fewer than 2^32 beats at the port in between. Over that
@@ -1259,7 +1257,7 @@ interval
    memory beats at port p = beats of all row reads of port p - HITS of port p,
 
 where the memory beats are the R beats that the memory returned at the port
-and the beats of all row reads are ARLEN + 1 summed over every row read that
+and the beats of all row reads are ARLEN + 1 summed over the row reads that
 the block made for its jobs at port p (see Row read ports), whether looked up
 or not. The counters are per port, not per job, so the identity holds for one
 job only when jobs run one at a time.
@@ -1268,22 +1266,22 @@ Coherence
 ---------
 
 A read never returns data older than a write that completed before the block
-made the read. For the block's own writes this holds by itself. For every other
-writer it holds once the cache has been invalidated after the write.
+made the read. For writes of the block itself this holds without help. For other
+writers it holds once the cache has been invalidated after the write.
 
 Writes of the block
 ~~~~~~~~~~~~~~~~~~~
 
-In the training variant every cache snoops every burst of the write port
-(pooled rows, table rows and Adagrad state words) when its B response arrives.
-The snoop takes one line of the burst a cycle, so a burst of n lines takes n
-cycles. It makes every valid line of the burst invalid and drops every pending
-line of the burst, including allocations still being looked up. The block acts
-on the response, in the hazard table and for job completion, only when every
-cache has finished its snoop. A read that the block makes after that cannot hit
-data from before the write, and a fill that was in flight at the snoop still
-reaches its own read, which was made before the write completed, but is not
-kept. The snoop runs whether the cache is enabled or not.
+In the training variant each cache snoops each burst of the write port (pooled
+rows, table rows and Adagrad state words) when its B response arrives. The snoop
+takes one line of the burst a cycle, so a burst of n lines takes n cycles. It
+makes the valid lines of the burst invalid and drops its pending lines,
+including allocations still being looked up. The block acts on the response, in
+the hazard table and for job completion, only when all caches have finished
+their snoops. A read that the block makes after that cannot hit data from before
+the write, and a fill that was in flight at the snoop still reaches its read,
+which was made before the write completed, but is not kept. The snoop runs
+whether the cache is enabled or not.
 
 The snoop waits for the write response, not the AW transfer, because distinct
 rows share lines. The Adagrad state words of 16 rows share a line, and so do
@@ -1294,18 +1292,17 @@ the response removes those old bytes.
 Other writers
 ~~~~~~~~~~~~~
 
-The cache does not see writes of the processor or of other AXI managers. After such
-a write to lines that a later job reads, invalidate the caches before that job
-reads them, in one of these ways:
+The cache does not see writes of the processor or of other AXI managers. After
+such a write to lines that a later job reads, invalidate the caches before that
+job reads them, in one of these ways:
 
 * Set the invalidate-before-start bit in the job's descriptor. The job waits
-  until every job admitted before it has finished, every port's cache is then
-  invalidated, and the job starts. This orders the invalidation with the ring,
-  so you can write the table, then the descriptor, and ring the doorbell. The
-  bit orders the job in the same way in a build without a cache or with the
-  cache disabled. Whether a job that ends with a descriptor error invalidates
-  is not specified, because it reads nothing and an invalidation changes no
-  result.
+  until the jobs admitted before it have finished, the caches of all ports are
+  then invalidated, and the job starts. This orders the invalidation with the
+  ring, so you can write the table, then the descriptor, and ring the doorbell.
+  The bit orders the job in the same way in a build without a cache or with the
+  cache disabled. Whether a job that ends with a descriptor error invalidates is
+  not specified, because it reads nothing and an invalidation changes no result.
 * Write the invalidate bit of CACHE_CMD, or clear CACHE_CTRL enable and set it
   again, after the write has completed and before you submit the job.
 
@@ -1324,15 +1321,15 @@ it starts after the writer has finished, as required under Concurrent requests.
 Results
 -------
 
-The cache never changes data and never raises an error of its own, and the
-beats of a hit always carry OKAY. Every pooled row, completion record and table
-image is the same with the cache absent, disabled, cold, warm or pinned, under
-any memory timing, so you compute expected outputs without regard to the cache.
-The cache shows only in which reads reach the row ports and when, in RREADY and
-BREADY, in the counters and in the time that a job takes.
+The cache does not change data or raise errors, and the beats of a hit always
+carry OKAY. Each pooled row, completion record and table image is the same with
+the cache absent, disabled, cold, warm or pinned, under any memory timing, so
+you compute expected outputs without regard to the cache. The cache shows only
+in which reads reach the row ports and when, in RREADY and BREADY, in the
+counters and in the time that a job takes.
 
-A line whose read failed is never kept, so a line that the memory fails on every
-read fails every read of the block, as in a build without a cache. A line that
+A line whose read failed is not kept, so a line that the memory fails on each
+read fails each read of the block, as in a build without a cache. A line that
 was kept before the memory began to fail it is returned from the cache without
 an error.
 
@@ -1501,7 +1498,7 @@ Concurrent requests
      - Ignored.
 
 In a build with a cache, these requests can meet on one line of a port's cache.
-Every outcome leaves the results unchanged (see Results under Hot-row cache).
+None of these outcomes changes a result (see Results under Hot-row cache).
 
 .. list-table::
    :header-rows: 1
@@ -1516,13 +1513,13 @@ Every outcome leaves the results unchanged (see Results under Hot-row cache).
    * - A hit waiting for its data read, and a miss that needs a way of the same set
      - The way that the hit will read is not replaced until the hit has read it, so the hit returns the data that the line held when the hit was found. The miss takes another way or allocates nothing.
    * - A snoop and a fill of a line of the written burst, allocated or still being looked up
-     - The line is dropped. The fill is delivered to its own read but not kept, and the line becomes invalid.
+     - The line is dropped. The fill is delivered to its read but not kept, and the line becomes invalid.
    * - A snoop and a hit on a line of the written burst
      - A hit found before the snoop has finished may return the data from before the write, because its read was made before the write completed. A read made after the block has acted on the write response misses.
    * - Invalidate, or clearing the enable, in mid-traffic
      - Hits already found return the data they found. Fills in flight reach their reads and are not kept.
    * - Unpin in mid-traffic
-     - A line allocated in a lookup that overlaps the unpin may keep its pin. Every other pinned line, valid or pending, becomes an ordinary line.
+     - A line allocated in a lookup that overlaps the unpin may keep its pin. Other pinned lines, valid or pending, become ordinary lines.
    * - A pin window written while its lines are in flight
      - Lines already allocated keep the pin they were given, and the change applies to lines allocated after the write. A line whose lookup overlaps the write may be pinned under the old or the new window.
    * - SLVERR or DECERR on the owner's beat of a pending line
@@ -1532,7 +1529,7 @@ Every outcome leaves the results unchanged (see Results under Hot-row cache).
    * - Invalidate before start, a CACHE_CMD invalidate and clearing the enable in one cycle
      - One invalidation results.
    * - Reset in mid-traffic
-     - Every line becomes invalid, nothing is pending, pinned or waiting, the counters are 0 and CACHE_CTRL and the windows are 0. Beats of reads from before the reset must not reach the block (see Clock and reset).
+     - All lines become invalid, nothing is pending, pinned or waiting, the counters are 0 and CACHE_CTRL and the windows are 0. Beats of reads from before the reset must not reach the block (see Clock and reset).
 
 Performance
 ===========
