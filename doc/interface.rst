@@ -1177,13 +1177,15 @@ L is inside the window when (L - base line address) modulo 2^58 is below
 PIN_LINES. A window of 0 lines holds no line, and a window that runs past the
 top of the address space continues from address 0.
 
-A line that is allocated inside an enabled window is pinned. A pinned line is
-never replaced, so once its first read has filled it, it stays until it is
-invalidated (by a snoop, an invalidation, clearing the enable or a reset) or
-unpinned. At most three of a set's four ways are pinned. A window line whose
-set already has three pinned ways, valid or pending, is allocated unpinned and
-the port's PIN_OVERFLOWS counter adds one. A pinned line that becomes invalid
-loses its pin, and its next read allocates and pins it again.
+A line that is allocated inside an enabled window is pinned. Each port fills and
+pins its own copy of a window line, on its own first read of the line. A pinned
+line is never replaced, so once its first read has filled it, it stays until it
+is invalidated (by a snoop, an invalidation, clearing the enable or a reset) or
+unpinned. At most three of a set's four ways are pinned. A window line whose set
+already has three pinned ways, valid or pending, is allocated unpinned and the
+port's PIN_OVERFLOWS counter adds one. A pinned line that becomes invalid loses
+its pin, and while its window is enabled, its next read allocates and pins it
+again.
 
 Only allocation pins a line. There is no prefetch, so a window line is pinned by
 its first read after the window is enabled, and a line that was already valid
@@ -1250,17 +1252,17 @@ the clear command set them to 0.
    * - PIN_OVERFLOWS
      - each window line allocated unpinned because three ways of its set were already pinned
 
-Take a clear and a later read of the counters, at both of which port p has no
-read in flight, with fewer than 2^32 beats at the port in between. Over that
-interval
+Take two moments at which port p has no read in flight, with no clear between
+them. Over that interval
 
-   memory beats at port p = beats of all row reads of port p - HITS of port p,
+   memory beats at port p = beats of all row reads of port p - increase of HITS,
 
-where the memory beats are the R beats that the memory returned at the port
-and the beats of all row reads are ARLEN + 1 summed over the row reads that
-the block made for its jobs at port p (see Row read ports), whether looked up
-or not. The counters are per port, not per job, so the identity holds for one
-job only when jobs run one at a time.
+where the memory beats are the R beats that the memory returned at the port,
+the beats of all row reads are ARLEN + 1 summed over the row reads that the
+block made for its jobs at port p (see Row read ports), whether looked up or
+not, and the increase of HITS is taken modulo 2^32. The counters are per port,
+not per job, so the identity holds for one job only when jobs run one at a
+time.
 
 Coherence
 ---------
@@ -1507,7 +1509,7 @@ None of these outcomes changes a result (see Results under Hot-row cache).
    * - Requests that meet on one line
      - Outcome
    * - A read of a line whose fill is in flight
-     - The line is pending, so the read misses and goes to the port without allocating. Reads looked up after the owner's OKAY beat has made the line valid hit.
+     - The line is pending, so the read misses and goes to the port without allocating. Reads looked up after the owner's OKAY beat has made the line valid hit. A read of two lines whose first line is filled and whose second is still pending misses, and it reads both lines from memory again.
    * - Two misses of one line, however close together
      - The line is allocated once, by the first of them that may allocate, and only that read's beat fills it. The other read is forwarded to the port, and its beat only reaches that read.
    * - A hit waiting for its data read, and a miss that needs a way of the same set
