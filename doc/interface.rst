@@ -1517,7 +1517,7 @@ None of these outcomes changes a result (see Results under Hot-row cache).
    * - A snoop and a fill of a line of the written burst, allocated or still being looked up
      - The line is dropped. The fill is delivered to its read but not kept, and the line becomes invalid.
    * - A snoop and a hit on a line of the written burst
-     - A hit found before the snoop has finished may return the data from before the write, because its read was made before the write completed. A read made after the block has acted on the write response misses.
+     - A hit found before the snoop has finished may return the data from before the write, because its read was made before the write completed. A read made after the block has acted on the write response cannot hit data from before the write.
    * - Invalidate, or clearing the enable, in mid-traffic
      - Hits already found return the data they found. Fills in flight reach their reads and are not kept.
    * - Unpin in mid-traffic
@@ -1531,7 +1531,7 @@ None of these outcomes changes a result (see Results under Hot-row cache).
    * - Invalidate before start, a CACHE_CMD invalidate and clearing the enable in one cycle
      - One invalidation results.
    * - Reset in mid-traffic
-     - All lines become invalid, nothing is pending, pinned or waiting, the counters are 0 and CACHE_CTRL and the windows are 0. Beats of reads from before the reset must not reach the block (see Clock and reset).
+     - The caches are emptied as described under Clock and reset, and their reads in flight are abandoned with the rest of the block's transfers.
 
 Performance
 ===========
