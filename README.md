@@ -209,8 +209,9 @@ bound. Figures are updates per 10^6 cycles.
 
 The "limit reached" column names the unit inside the block that sets the rate where the
 bound is not reached, as worked out from the update unit's widths and queue depths. A rate a
-few percent over its bound comes from each bag's gradient read, which the bound counts and
-which falls outside the measured window. The SGD figures are from `make test`, and the Adagrad
+few percent over a row-port bound comes from each bag's gradient read, which the bound counts
+and which falls outside the measured window. Why BF16 Adagrad at D = 64 passes its
+write-command bound by 2.3% has not been traced. The SGD figures are from `make test`, and the Adagrad
 figures from `bwd_rate_adagrad` run alone with `make test TEST_ARGS='--only bwd_rate_adagrad'`.
 
 ## Layout
