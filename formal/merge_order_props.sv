@@ -722,7 +722,8 @@ module cur_merge_order_formal #(
       jobs: 2,
       idx_blocks: 256,
       idx_unslotted: 32,
-      training: 1'b0
+      training: 1'b0,
+      cache_lines: 0
   };
 
   logic                     adm_ready;
