@@ -155,6 +155,8 @@ test or make target that measured it.
 | Target 3: idle engine, one-row bag, D = 64, FP32 output | at most 40 cycles | 28 cycles | `target_idle_latency` |
 | Training variant, the same case to the first AW of the pooled row | no target | 32 cycles | `train_idle_latency` |
 | Round-robin over a port's reducers, one reducer with two thirds of the chunks | at least 90% | 98% (reduced build 97%) | `round_robin_ports` |
+| Three reducers and four ports, one-beat FP32 rows, 800-cycle memory: reads on each port | at least 7,541 of 60,335 | 11,024, 19,382, 18,922, 11,007 | `three_reducer_ports` |
+| The same run: read-port beat slots against 32% allowed by each reducer's ports | at least 25% | 25% | `three_reducer_ports` |
 | Backward read-modify-writes in flight, distinct rows, 400-cycle memory | at least 64 | 154 | `bwd_inflight` |
 | One bag of 2^24 indices at C = 16 (2^20 chunks) through the merge unit | completes, exact | 4,719,089 cycles | `make deep-bag` |
 | One bag of 2^24 indices at C = 4,096 through the smallest build, fixed 100-cycle memory | completes, exact | 55,575,078 cycles (66 minutes of simulation) | `make deep-bag-top` |
@@ -180,8 +182,10 @@ the unpack unit's dequantization (`u_unpack.g_lane[1].u_bias`).
 
 `bwd_rate_sgd` and `bwd_rate_adagrad` measure distinct-row updates on the default training
 build with reads and write responses of 400 cycles and bags of 64 indices. Each case's bound is
-the lowest of the row-port beats, the write-port beats, 256 reads in flight, 256 write IDs and
-256 hazard entries over the case's round trips, by Little's law. A case passes at 80% of its
+the lowest of the row-port beats, the write-port beats, 256 reads in flight, 256 write IDs,
+128 write commands and 256 hazard entries, each over the memory round trips that it is held
+for, by Little's law. A hazard entry is held for two round trips under SGD (row read and
+write) and three under Adagrad, whose state read comes first. A case passes at 80% of its
 bound. Figures are updates per 10^6 cycles.
 
 | Optimizer | Table | D | Pooling | Bound | Bound set by | Measured | Share of bound | Limit reached |
@@ -194,19 +198,21 @@ bound. Figures are updates per 10^6 cycles.
 | SGD | BF16 | 64 | weighted sum | 320,000 | hazard entries | 248,786 | 77.7% | row path, 16 elements a cycle |
 | SGD | BF16 | 1,024 | sum | 30,288 | row port beats | 15,625 | 51.6% | row path, 16 elements a cycle |
 | SGD | BF16 | 1,024 | weighted sum | 30,288 | row port beats | 15,625 | 51.6% | row path, 16 elements a cycle |
-| Adagrad | FP32 | 64 | sum | 196,923 | row port beats | 157,048 | 79.8% | write port, 128 commands in flight |
-| Adagrad | FP32 | 64 | weighted sum | 196,923 | row port beats | 62,512 | 31.7% | sum of squares, 4 elements a cycle |
+| Adagrad | FP32 | 64 | sum | 160,000 | write commands | 157,048 | 98.2% | the bound |
+| Adagrad | FP32 | 64 | weighted sum | 160,000 | write commands | 62,512 | 39.1% | sum of squares, 4 elements a cycle |
 | Adagrad | FP32 | 1,024 | sum | 15,147 | row port beats | 15,625 | 103.2% | the bound |
 | Adagrad | FP32 | 1,024 | weighted sum | 15,147 | row port beats | 3,906 | 25.8% | sum of squares, 4 elements a cycle |
-| Adagrad | BF16 | 64 | sum | 317,519 | reads in flight | 163,650 | 51.5% | write port, 128 commands in flight |
-| Adagrad | BF16 | 64 | weighted sum | 317,519 | reads in flight | 62,506 | 19.7% | sum of squares, 4 elements a cycle |
+| Adagrad | BF16 | 64 | sum | 160,000 | write commands | 163,650 | 102.3% | the bound |
+| Adagrad | BF16 | 64 | weighted sum | 160,000 | write commands | 62,506 | 39.1% | sum of squares, 4 elements a cycle |
 | Adagrad | BF16 | 1,024 | sum | 29,398 | row port beats | 15,625 | 53.1% | row path, 16 elements a cycle |
 | Adagrad | BF16 | 1,024 | weighted sum | 29,398 | row port beats | 3,906 | 13.3% | sum of squares, 4 elements a cycle |
 
 The "limit reached" column names the unit inside the block that sets the rate where the
 bound is not reached, as worked out from the update unit's widths and queue depths. A rate a
-few percent over its bound comes from each bag's gradient read, which the bound counts and
-which falls outside the measured window. The figures are from `make test`.
+few percent over a row-port bound comes from each bag's gradient read, which the bound counts
+and which falls outside the measured window. Why BF16 Adagrad at D = 64 passes its
+write-command bound by 2.3% has not been traced. The SGD figures are from `make test`, and the Adagrad
+figures from `bwd_rate_adagrad` run alone with `make test TEST_ARGS='--only bwd_rate_adagrad'`.
 
 ## Layout
 
@@ -394,7 +400,7 @@ hang.
 - The formal proofs are bounded, at 9 to 20 cycles from the release of reset, because
   unbounded proofs of the merge unit and the hazard table did not converge within minutes.
   The formal proofs document gives the depth of each task under Results.
-- Backward throughput has no target, and 11 of the 16 cases of `bwd_rate_sgd` and
+- Backward throughput has no target, and 9 of the 16 cases of `bwd_rate_sgd` and
   `bwd_rate_adagrad` stay below 80% of their bound (both tests are listed in
   `dv/tests/known_issues.txt`). Three units inside the block set these rates. The row path
   takes 16 elements a cycle, so a BF16 update of dimension D takes D/16 cycles. The write port
@@ -406,15 +412,16 @@ hang.
   contexts and 128 claimed updates (from 64) were kept, and a sum of squares of eight elements
   a cycle was taken back, because it raised the weighted-sum rate at D = 64 only from 62,512
   to 79,252.
-- The Adagrad bound of `bwd_rate_adagrad` is too high. It takes a hazard entry as held for two
-  memory round trips, but an Adagrad update holds its entry from the claim through the state
-  read, the rate chain, the row read and both write responses, at least 1,200 cycles at
-  400-cycle memory. It also leaves out the write port's 128 commands. The BF16 case at D = 64
-  therefore reports 317,519 where the entries allow at most 213,300, and its 80% line cannot be
-  met.
-- No run is shown to fill the update unit's queues at their depth of 128 (issue credits, row
-  contexts and the Adagrad RAM queues), so a full queue meeting a claim, a read response and a
-  stop is covered by the design review's reading only, not by a test.
+- `bwd_queue_fill` fills the issue credits, the row items, the row contexts and the pending
+  Adagrad updates to 128 and meets a claim, a read response and a stop while each is full. The
+  state words and the state writes reach 128 and meet a claim and a read response there, but
+  no stop. The state reads and the sum requests peak at 127 and 126, because they share the
+  128 issue credits and the 256 hazard entries with the queues around them. The test is listed
+  in `dv/tests/known_issues.txt`.
+- In the largest builds (32 lanes) each reducer's four-word drain buffer (4,324 bits) and the
+  merge unit's four-word output buffer (4,792 bits) are kept in flops over 4,096 bits, because
+  the next unit takes their head in the same cycle. With eight jobs the register unit's
+  descriptor table is 8,192 bits of flops.
 - Distinct rows that share a hazard entry are serialized, which changes timing only. The
   entry is the row index modulo x^8 + x^4 + x^3 + x^2 + 1 over GF(2). From row 0, no two of
   256 rows share an entry at a stride of 2^n, or of 2^n + 1 with n of 8 or more (257, 4,097,
@@ -422,9 +429,14 @@ hang.
   Other strides and start rows collide as random rows do. Across 419 strides (2^n, 2^n + 1,
   2^n - 1, small odd multiples of 2^n and powers of ten), from row 0 and from 40 random start
   rows, at most 8 of 256 consecutive rows shared one entry.
-- A build of three reducers and four ports never uses port 3, because each reducer takes its
-  own whole share of the ports and four ports leave one over. A quarter of that build's read
-  bandwidth is idle. Results are unaffected.
+- In a build of three reducers and four ports, reducer 0 reads through ports 0 and 3 and each
+  other reducer through one port. Where the ports' reads in flight set the rate, reducer 0
+  gains far less than its second port offers. In `three_reducer_ports` ports 0 and 3 carry
+  11,024 and 11,007 reads against 19,382 and 18,922 on ports 1 and 2, so reducer 0 takes
+  about 15% more rows than the others, not twice as many. Arrived rows wait in the reorder
+  buffers of ports 0 and 3 (about 60 beats for about 300 cycles on average, against none on
+  ports 1 and 2), so the limit lies at reducer 0's input and not in the ports. It has not been
+  traced further.
 - Unpacking an INT8 or INT4 row takes one cycle more than its lines need, because the beat
   that carries the scale and bias carries no line.
 - Two mutants (m22 and m25) are waived, because they change only the cycle in which a weighted
