@@ -20,6 +20,7 @@ module tb_merge #(
       jobs: 4,
       idx_blocks: 256,
       idx_unslotted: 32,
+      cache_lines: 0,
       training: 1'b0
   };
   localparam int unsigned R = Cfg.reducers;

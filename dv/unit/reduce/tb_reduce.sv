@@ -20,6 +20,7 @@ module tb_reduce;
       jobs: 4,
       idx_blocks: 256,
       idx_unslotted: 32,
+      cache_lines: 0,
       training: 1'b0
   };
 

@@ -18,6 +18,7 @@ module tb_update_data;
       jobs: 8,
       idx_blocks: 256,
       idx_unslotted: 32,
+      cache_lines: 0,
       training: 1'b1
   };
 
