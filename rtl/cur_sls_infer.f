@@ -33,5 +33,10 @@ rtl/merge/cur_merge_proc.sv
 rtl/merge/cur_merge.sv
 rtl/post/cur_post.sv
 rtl/out/cur_out_stream.sv
+rtl/cache/cur_cache_state.sv
+rtl/cache/cur_cache_lookup.sv
+rtl/cache/cur_cache_snoop.sv
+rtl/cache/cur_cache_data.sv
+rtl/cache/cur_cache.sv
 rtl/cur_sls_core.sv
 rtl/cur_sls_infer.sv

@@ -51,5 +51,10 @@ rtl/update/cur_update_ctl_read.sv
 rtl/update/cur_update_ctl_write.sv
 rtl/update/cur_update_ctl_adagrad.sv
 rtl/update/cur_update.sv
+rtl/cache/cur_cache_state.sv
+rtl/cache/cur_cache_lookup.sv
+rtl/cache/cur_cache_snoop.sv
+rtl/cache/cur_cache_data.sv
+rtl/cache/cur_cache.sv
 rtl/cur_sls_core.sv
 rtl/cur_sls_train.sv
