@@ -34,6 +34,7 @@ rtl/merge/cur_merge.sv
 rtl/post/cur_post.sv
 rtl/out/cur_out_stream.sv
 rtl/cache/cur_cache_state.sv
+rtl/cache/cur_cache_pin.sv
 rtl/cache/cur_cache_lookup.sv
 rtl/cache/cur_cache_snoop.sv
 rtl/cache/cur_cache_data.sv

@@ -52,6 +52,7 @@ rtl/update/cur_update_ctl_write.sv
 rtl/update/cur_update_ctl_adagrad.sv
 rtl/update/cur_update.sv
 rtl/cache/cur_cache_state.sv
+rtl/cache/cur_cache_pin.sv
 rtl/cache/cur_cache_lookup.sv
 rtl/cache/cur_cache_snoop.sv
 rtl/cache/cur_cache_data.sv

@@ -282,18 +282,29 @@ module cur_cache #(
       rob_rsp_o.r_valid  = rob_r_valid;
     end
 
-    // Counters
+    // Counters, one cycle behind their events
     cache_cnt_t count_q;
+    logic       lookup_event_q;
+    logic       hit_beat_q;
+    logic       overflow_event_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        count_q <= '0;
-      end else if (cmd_i.clear) begin
-        count_q <= '0;
+        count_q          <= '0;
+        lookup_event_q   <= 1'b0;
+        hit_beat_q       <= 1'b0;
+        overflow_event_q <= 1'b0;
       end else begin
-        count_q.lookups       <= count_q.lookups + CacheCntW'(lookup_event);
-        count_q.hits          <= count_q.hits + CacheCntW'(hit_beat);
-        count_q.pin_overflows <= count_q.pin_overflows + CacheCntW'(overflow_event);
+        lookup_event_q   <= lookup_event && !cmd_i.clear;
+        hit_beat_q       <= hit_beat && !cmd_i.clear;
+        overflow_event_q <= overflow_event && !cmd_i.clear;
+        if (cmd_i.clear) begin
+          count_q <= '0;
+        end else begin
+          count_q.lookups       <= count_q.lookups + CacheCntW'(lookup_event_q);
+          count_q.hits          <= count_q.hits + CacheCntW'(hit_beat_q);
+          count_q.pin_overflows <= count_q.pin_overflows + CacheCntW'(overflow_event_q);
+        end
       end
     end
 

@@ -287,15 +287,18 @@ module cur_cache_lookup #(
     end
   end
 
-  // Start the pin window compares
-  logic [PinWindows-1:0][LineAddrW:0] l0_window_diff;
-  logic [PinWindows-1:0][LineAddrW:0] l1_window_diff_q;
+  // Pin windows, started on the line before it enters stage 0
+  logic l2_in_window;
 
-  always_comb begin
-    for (int w = 0; w < PinWindows; w++) begin
-      l0_window_diff[w] = {1'b0, l0_q.line} - {1'b0, ctrl_i.pin[w].base};
-    end
-  end
+  cur_cache_pin #(
+      .LineAddrW(LineAddrW)
+  ) u_pin (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .pin_i      (ctrl_i.pin),
+      .line_i     (seq_line_q),
+      .in_window_o(l2_in_window)
+  );
 
   // Tags of the lookup copy
   logic    [3:0][TagW-1:0] tags;
@@ -318,24 +321,14 @@ module cur_cache_lookup #(
     );
   end
 
-  // Stage 1: compare tags and finish the pin window compares
+  // Stage 1: compare tags
   logic [3:0] l1_raw_match;
   logic [3:0] l2_raw_match_q;
-  logic       l1_in_window;
-  logic       l2_in_window_q;
   logic       l3_in_window_q;
 
   always_comb begin
     for (int w = 0; w < CacheWays; w++) begin
       l1_raw_match[w] = tags[w] == l1_q.line[LineAddrW-1:SetW];
-    end
-    l1_in_window = 1'b0;
-    for (int w = 0; w < PinWindows; w++) begin
-      if (ctrl_i.pin[w].enable && !l1_window_diff_q[w][LineAddrW] &&
-          l1_window_diff_q[w][LineAddrW-1:32] == '0 &&
-          l1_window_diff_q[w][31:0] < ctrl_i.pin[w].lines) begin
-        l1_in_window = 1'b1;
-      end
     end
   end
 
@@ -387,22 +380,20 @@ module cur_cache_lookup #(
   end
 
   always_ff @(posedge clk_i) begin
-    l1_same_line_q   <= l0_same_line;
-    l1_same_set_q    <= l0_same_set;
-    l2_same_line_q   <= l1_same_line_q;
-    l2_same_set_q    <= l1_same_set_q;
-    l3_same_line_q   <= l2_same_line_q[1];
-    l3_same_set_q    <= l2_same_set_q[1];
-    l1_window_diff_q <= l0_window_diff;
-    l2_raw_match_q   <= l1_raw_match;
-    l2_in_window_q   <= l1_in_window;
-    l3_in_window_q   <= l2_in_window_q;
-    l3_match_q       <= l2_match;
-    l3_valid_q       <= read_valid_i;
-    l3_pending_q     <= read_pending_i;
-    l3_pinned_q      <= read_pinned_i;
-    l3_busy_q        <= read_busy_i;
-    l3_lru_q         <= read_lru_i;
+    l1_same_line_q <= l0_same_line;
+    l1_same_set_q  <= l0_same_set;
+    l2_same_line_q <= l1_same_line_q;
+    l2_same_set_q  <= l1_same_set_q;
+    l3_same_line_q <= l2_same_line_q[1];
+    l3_same_set_q  <= l2_same_set_q[1];
+    l2_raw_match_q <= l1_raw_match;
+    l3_in_window_q <= l2_in_window;
+    l3_match_q     <= l2_match;
+    l3_valid_q     <= read_valid_i;
+    l3_pending_q   <= read_pending_i;
+    l3_pinned_q    <= read_pinned_i;
+    l3_busy_q      <= read_busy_i;
+    l3_lru_q       <= read_lru_i;
   end
 
   // Stage 3: take in the last commit, decide and commit

@@ -73,7 +73,9 @@ module cur_cache_snoop #(
   end
 
   always_ff @(posedge clk_i) begin
-    s0_line_q <= snoop_i.line + LineAddrW'(beat_q);
+    if (issue) begin
+      s0_line_q <= (beat_q == '0) ? snoop_i.line : {s0_line_q[LineAddrW-1:6], s0_line_q[5:0] + 6'd1};
+    end
     s0_last_q <= issue_last;
     s1_line_q <= s0_line_q;
     s1_last_q <= s0_last_q;
