@@ -288,7 +288,7 @@ module cur_cache_lookup #(
   end
 
   // Pin windows, started on the line before it enters stage 0
-  logic l2_in_window;
+  logic l3_in_window;
 
   cur_cache_pin #(
       .LineAddrW(LineAddrW)
@@ -297,7 +297,7 @@ module cur_cache_lookup #(
       .rst_ni     (rst_ni),
       .pin_i      (ctrl_i.pin),
       .line_i     (seq_line_q),
-      .in_window_o(l2_in_window)
+      .in_window_o(l3_in_window)
   );
 
   // Tags of the lookup copy
@@ -324,7 +324,6 @@ module cur_cache_lookup #(
   // Stage 1: compare tags
   logic [3:0] l1_raw_match;
   logic [3:0] l2_raw_match_q;
-  logic       l3_in_window_q;
 
   always_comb begin
     for (int w = 0; w < CacheWays; w++) begin
@@ -387,7 +386,6 @@ module cur_cache_lookup #(
     l3_same_line_q <= l2_same_line_q[1];
     l3_same_set_q  <= l2_same_set_q[1];
     l2_raw_match_q <= l1_raw_match;
-    l3_in_window_q <= l2_in_window;
     l3_match_q     <= l2_match;
     l3_valid_q     <= read_valid_i;
     l3_pending_q   <= read_pending_i;
@@ -481,7 +479,7 @@ module cur_cache_lookup #(
   assign alloc_o       = do_alloc;
   assign alloc_way_o   = victim;
   assign alloc_drop_o  = l3_q.drop || invalidate_i;
-  assign alloc_pin_o   = l3_in_window_q && pinned_count < 3'd3;
+  assign alloc_pin_o   = l3_in_window && pinned_count < 3'd3;
   assign hit_o         = do_hit;
   assign hit_way_o     = first_way(hit_ways);
   assign lru_write_o   = do_hit || do_alloc;
@@ -586,7 +584,7 @@ module cur_cache_lookup #(
   end
 
   assign lookup_o       = commit_valid;
-  assign pin_overflow_o = do_alloc && l3_in_window_q && pinned_count >= 3'd3;
+  assign pin_overflow_o = do_alloc && l3_in_window && pinned_count >= 3'd3;
 
 `ifndef SYNTHESIS
   a_ar_len :

@@ -16,7 +16,7 @@ module cur_cache_pin #(
   localparam int unsigned HighW = LineAddrW - LowW;
 
   // Register the windows twice, the second time with the upper base plus one, so that no compare
-  // is wider than 32 bits. A window written now applies two cycles later.
+  // is wider than 16 bits. A window written now applies two cycles later.
   pin_window_t [PinWindows-1:0]          pin_q;
   pin_window_t [PinWindows-1:0]          window_q;
   logic        [PinWindows-1:0][HighW:0] high_next_q;
@@ -35,31 +35,49 @@ module cur_cache_pin #(
     end
   end
 
-  // Subtract the low halves and compare the high halves
-  logic [PinWindows-1:0][LowW:0] low_diff_q;
-  logic [PinWindows-1:0]         high_same_q;
-  logic [PinWindows-1:0]         high_next_same_q;
+  // Stage A: subtract the lowest 16 bits
+  localparam int unsigned PartW = LowW / 2;
+
+  logic [LineAddrW-1:PartW] line_q;
+  logic [PinWindows-1:0][PartW:0] low_diff_a_q;
 
   always_ff @(posedge clk_i) begin
+    line_q <= line_i[LineAddrW-1:PartW];
     for (int w = 0; w < PinWindows; w++) begin
-      low_diff_q[w]       <= {1'b0, line_i[LowW-1:0]} - {1'b0, window_q[w].base[6+:LowW]};
-      high_same_q[w]      <= line_i[LineAddrW-1:LowW] == window_q[w].base[AddrW-1-:HighW];
-      high_next_same_q[w] <= {1'b0, line_i[LineAddrW-1:LowW]} == high_next_q[w];
+      low_diff_a_q[w] <= {1'b0, line_i[PartW-1:0]} - {1'b0, window_q[w].base[6+:PartW]};
     end
   end
 
-  // Check the distance from the base against the line count
-  logic in_window_q;
+  // Stage B: subtract the next 16 bits and compare the high parts
+  logic [PinWindows-1:0][  PartW:0] low_diff_b_q;
+  logic [PinWindows-1:0][PartW-1:0] low_diff_lsb_q;
+  logic [PinWindows-1:0]            high_same_q;
+  logic [PinWindows-1:0]            high_next_same_q;
 
   always_ff @(posedge clk_i) begin
-    in_window_q <= 1'b0;
     for (int w = 0; w < PinWindows; w++) begin
-      if (window_q[w].enable && (low_diff_q[w][LowW] ? high_next_same_q[w] : high_same_q[w]) &&
-          low_diff_q[w][LowW-1:0] < window_q[w].lines) begin
-        in_window_q <= 1'b1;
+      low_diff_b_q[w] <= {1'b0, line_q[LowW-1:PartW]} - {1'b0, window_q[w].base[6+PartW+:PartW]}
+          - (PartW + 1)'(low_diff_a_q[w][PartW]);
+      low_diff_lsb_q[w] <= low_diff_a_q[w][PartW-1:0];
+      high_same_q[w] <= line_q[LineAddrW-1:LowW] == window_q[w].base[AddrW-1-:HighW];
+      high_next_same_q[w] <= {1'b0, line_q[LineAddrW-1:LowW]} == high_next_q[w];
+    end
+  end
+
+  // Stage C: check the distance from the base against the line count, in two halves
+  always_ff @(posedge clk_i) begin
+    in_window_o <= 1'b0;
+    for (int w = 0; w < PinWindows; w++) begin
+      logic high_ok;
+      logic below;
+      high_ok = low_diff_b_q[w][PartW] ? high_next_same_q[w] : high_same_q[w];
+      below = (low_diff_b_q[w][PartW-1:0] < window_q[w].lines[LowW-1:PartW]) ||
+          (low_diff_b_q[w][PartW-1:0] == window_q[w].lines[LowW-1:PartW] &&
+           low_diff_lsb_q[w] < window_q[w].lines[PartW-1:0]);
+      if (window_q[w].enable && high_ok && below) begin
+        in_window_o <= 1'b1;
       end
     end
-    in_window_o <= in_window_q;
   end
 
 endmodule
