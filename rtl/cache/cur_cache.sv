@@ -298,8 +298,11 @@ module cur_cache #(
         lookup_event_q   <= lookup_event && !cmd_i.clear;
         hit_beat_q       <= hit_beat && !cmd_i.clear;
         overflow_event_q <= overflow_event && !cmd_i.clear;
+        // Keep the events of the cycle before a clear, and lose those of its own cycle
         if (cmd_i.clear) begin
-          count_q <= '0;
+          count_q.lookups       <= CacheCntW'(lookup_event_q);
+          count_q.hits          <= CacheCntW'(hit_beat_q);
+          count_q.pin_overflows <= CacheCntW'(overflow_event_q);
         end else begin
           count_q.lookups       <= count_q.lookups + CacheCntW'(lookup_event_q);
           count_q.hits          <= count_q.hits + CacheCntW'(hit_beat_q);

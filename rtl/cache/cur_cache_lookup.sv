@@ -404,6 +404,7 @@ module cur_cache_lookup #(
   logic [3:0] hit_ways;
   logic       line_hit;
   logic       present;
+  logic [3:0] present_ways;
   logic [3:0] free_ways;
   logic [3:0] old_ways;
   logic       candidate;
@@ -449,7 +450,8 @@ module cur_cache_lookup #(
     end
     hit_ways = match & view_valid & ~view_pending;
     line_hit = hit_ways != '0;
-    present = (match & (view_valid | view_pending)) != '0;
+    present_ways = match & (view_valid | view_pending);
+    present = present_ways != '0;
 
     // Victim: an empty way first, else the oldest that is free to go
     free_ways = ~view_valid & ~view_pending & ~view_busy;
@@ -482,8 +484,9 @@ module cur_cache_lookup #(
   assign alloc_pin_o   = l3_in_window && pinned_count < 3'd3;
   assign hit_o         = do_hit;
   assign hit_way_o     = first_way(hit_ways);
-  assign lru_write_o   = do_hit || do_alloc;
-  assign lru_o         = plru_touch(view_lru, do_hit ? hit_way_o : victim);
+  // Every line found valid or pending, and every allocation, turns the tree away from its way
+  assign lru_write_o   = (commit_valid && present) || do_alloc;
+  assign lru_o         = plru_touch(view_lru, do_alloc ? victim : first_way(present_ways));
 
   // Keep the last two commits
   always_ff @(posedge clk_i or negedge rst_ni) begin

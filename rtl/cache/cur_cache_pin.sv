@@ -16,10 +16,11 @@ module cur_cache_pin #(
   localparam int unsigned HighW = LineAddrW - LowW;
 
   // Register the windows twice, the second time with the upper base plus one, so that no compare
-  // is wider than 16 bits. A window written now applies two cycles later.
-  pin_window_t [PinWindows-1:0]          pin_q;
-  pin_window_t [PinWindows-1:0]          window_q;
-  logic        [PinWindows-1:0][HighW:0] high_next_q;
+  // is wider than 16 bits. A window written now applies two cycles later. The distance from the
+  // base is taken modulo 2^58, so a window that runs past the top of the addresses wraps to 0.
+  pin_window_t [PinWindows-1:0]            pin_q;
+  pin_window_t [PinWindows-1:0]            window_q;
+  logic        [PinWindows-1:0][HighW-1:0] high_next_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -30,7 +31,7 @@ module cur_cache_pin #(
       pin_q    <= pin_i;
       window_q <= pin_q;
       for (int w = 0; w < PinWindows; w++) begin
-        high_next_q[w] <= {1'b0, pin_q[w].base[AddrW-1-:HighW]} + 1'b1;
+        high_next_q[w] <= pin_q[w].base[AddrW-1-:HighW] + 1'b1;
       end
     end
   end
@@ -60,7 +61,7 @@ module cur_cache_pin #(
           - (PartW + 1)'(low_diff_a_q[w][PartW]);
       low_diff_lsb_q[w] <= low_diff_a_q[w][PartW-1:0];
       high_same_q[w] <= line_q[LineAddrW-1:LowW] == window_q[w].base[AddrW-1-:HighW];
-      high_next_same_q[w] <= {1'b0, line_q[LineAddrW-1:LowW]} == high_next_q[w];
+      high_next_same_q[w] <= line_q[LineAddrW-1:LowW] == high_next_q[w];
     end
   end
 
