@@ -13,7 +13,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from summary import Excluder, load_exclusions, parse, span_lines  # noqa: E402
 
 COVER_FILES = {"dv/coverage/cover.sv", "dv/coverage/cover_train.sv",
-               "dv/coverage/cover_cache.sv"}
+               "dv/coverage/cover_cache.sv", "dv/coverage/cover_cache_internal.sv"}
 
 
 def run_points(path, excluder):

@@ -140,14 +140,15 @@ def main():
     parser.add_argument("coverage", help="merged coverage data file")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--cover-file", action="append",
-                        help="file of test plan cover points (repeatable); every cover file by default")
+                        help="file of test plan cover points (repeatable); both tops and the cache by default")
     parser.add_argument("--min-line", type=float, default=90.0)
     parser.add_argument("--min-branch", type=float, default=90.0)
     parser.add_argument("--missed", help="write uncovered RTL points to this file")
     args = parser.parse_args()
     cover_files = {os.path.normpath(f) for f in
                    (args.cover_file or ["dv/coverage/cover.sv", "dv/coverage/cover_train.sv",
-                                        "dv/coverage/cover_cache.sv"])}
+                                        "dv/coverage/cover_cache.sv",
+                                        "dv/coverage/cover_cache_internal.sv"])}
 
     rules = load_exclusions(args.exclusions)
     excluder = Excluder(rules)

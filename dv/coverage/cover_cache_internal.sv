@@ -1,4 +1,4 @@
-// Test plan cover points of the hot-row cache
+// Test plan cover points inside the hot-row cache
 
 module tb_cover_cache_lookup (
     input logic clk_i,
