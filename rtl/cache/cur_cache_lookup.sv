@@ -288,6 +288,7 @@ module cur_cache_lookup #(
   end
 
   // Pin windows, started on the line before it enters stage 0
+  logic l2_in_window;
   logic l3_in_window;
 
   cur_cache_pin #(
@@ -297,7 +298,7 @@ module cur_cache_lookup #(
       .rst_ni     (rst_ni),
       .pin_i      (ctrl_i.pin),
       .line_i     (seq_line_q),
-      .in_window_o(l3_in_window)
+      .in_window_o(l2_in_window)
   );
 
   // Tags of the lookup copy
@@ -387,6 +388,7 @@ module cur_cache_lookup #(
     l3_same_set_q  <= l2_same_set_q[1];
     l2_raw_match_q <= l1_raw_match;
     l3_match_q     <= l2_match;
+    l3_in_window   <= l2_in_window;
     l3_valid_q     <= read_valid_i;
     l3_pending_q   <= read_pending_i;
     l3_pinned_q    <= read_pinned_i;
@@ -590,6 +592,36 @@ module cur_cache_lookup #(
   assign pin_overflow_o = do_alloc && l3_in_window && pinned_count >= 3'd3;
 
 `ifndef SYNTHESIS
+  // Reference window check, once the windows have been still long enough to reach the compare
+  function automatic logic in_window_ref(pin_window_t [PinWindows-1:0] pin,
+                                         logic [LineAddrW-1:0] line);
+    for (int w = 0; w < PinWindows; w++) begin
+      logic [LineAddrW-1:0] distance;
+      distance = line - pin[w].base;
+      if (pin[w].enable && distance < LineAddrW'(pin[w].lines)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  logic        [           2:0] pin_still_q;
+  pin_window_t [PinWindows-1:0] pin_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pin_still_q <= '0;
+      pin_last_q  <= '0;
+    end else begin
+      pin_last_q  <= ctrl_i.pin;
+      pin_still_q <= (ctrl_i.pin != pin_last_q) ? '0 : pin_still_q + 3'(pin_still_q != '1);
+    end
+  end
+
+  a_pin_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_valid && pin_still_q == '1 && ctrl_i.pin == pin_last_q |-> l3_in_window == in_window_ref(
+      ctrl_i.pin, l3_q.line
+  ));
+
   a_ar_len :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ar_valid_i |-> ar_i.len < 8'(BurstLines) &&
