@@ -66,6 +66,7 @@ module cur_cache #(
     logic    [          1:0] alloc_way;
     logic                    alloc_drop;
     logic                    alloc_pin;
+    logic    [   RowIdW-1:0] alloc_id;
     logic                    hit;
     logic    [          1:0] hit_way;
     logic                    lru_write;
@@ -126,6 +127,7 @@ module cur_cache #(
         .alloc_way_o       (alloc_way),
         .alloc_drop_o      (alloc_drop),
         .alloc_pin_o       (alloc_pin),
+        .alloc_id_o        (alloc_id),
         .hit_o             (hit),
         .hit_way_o         (hit_way),
         .lru_write_o       (lru_write),
@@ -152,16 +154,17 @@ module cur_cache #(
     );
 
     // Line state
-    logic            fill;
-    logic [SetW-1:0] fill_set;
-    logic [     1:0] fill_way;
-    logic            fill_ok;
-    logic            release_hit;
-    logic [SetW-1:0] release_set;
-    logic [     1:0] release_way;
-    logic            snoop_apply;
-    logic [SetW-1:0] snoop_set;
-    logic [     3:0] snoop_ways;
+    logic              fill;
+    logic [  SetW-1:0] fill_set;
+    logic [       1:0] fill_way;
+    logic              fill_ok;
+    logic [RowIdW-1:0] fill_id;
+    logic              release_hit;
+    logic [  SetW-1:0] release_set;
+    logic [       1:0] release_way;
+    logic              snoop_apply;
+    logic [  SetW-1:0] snoop_set;
+    logic [       3:0] snoop_ways;
 
     cur_cache_state #(
         .Cfg     (Cfg),
@@ -182,6 +185,7 @@ module cur_cache #(
         .alloc_way_i   (alloc_way),
         .alloc_drop_i  (alloc_drop),
         .alloc_pin_i   (alloc_pin),
+        .alloc_id_i    (alloc_id),
         .hit_i         (hit),
         .hit_way_i     (hit_way),
         .lru_write_i   (lru_write),
@@ -190,6 +194,7 @@ module cur_cache #(
         .fill_set_i    (fill_set),
         .fill_way_i    (fill_way),
         .fill_ok_i     (fill_ok),
+        .fill_id_i     (fill_id),
         .release_i     (release_hit),
         .release_set_i (release_set),
         .release_way_i (release_way),
@@ -264,6 +269,7 @@ module cur_cache #(
         .fill_set_o      (fill_set),
         .fill_way_o      (fill_way),
         .fill_ok_o       (fill_ok),
+        .fill_id_o       (fill_id),
         .release_o       (release_hit),
         .release_set_o   (release_set),
         .release_way_o   (release_way),

@@ -35,6 +35,7 @@ module cur_cache_data #(
     output logic            [           SetW-1:0] fill_set_o,
     output logic            [                1:0] fill_way_o,
     output logic                                  fill_ok_o,
+    output logic            [cur_pkg::RowIdW-1:0] fill_id_o,
     output logic                                  release_o,
     output logic            [           SetW-1:0] release_set_o,
     output logic            [                1:0] release_way_o,
@@ -264,6 +265,7 @@ module cur_cache_data #(
   assign fill_set_o    = s2_fill_set_q;
   assign fill_way_o    = s2_fill_way_q;
   assign fill_ok_o     = s2_r_q.resp == AxiRespOkay;
+  assign fill_id_o     = s2_r_q.id;
   assign release_o     = s2_hit_q || s2_release_q;
   assign release_set_o = s2_entry_q.set;
   assign release_way_o = s2_entry_q.way;
@@ -323,6 +325,9 @@ module cur_cache_data #(
 
   a_one_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(mem_grant && hit_grant));
+
+  a_one_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(s3_mem_q && s3_hit_q));
 
   a_one_ram_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(s2_hit_q && s2_fill_q));

@@ -39,6 +39,7 @@ module cur_cache_lookup #(
     output logic                 [                1:0] alloc_way_o,
     output logic                                       alloc_drop_o,
     output logic                                       alloc_pin_o,
+    output logic                 [cur_pkg::RowIdW-1:0] alloc_id_o,
     output logic                                       hit_o,
     output logic                 [                1:0] hit_way_o,
     output logic                                       lru_write_o,
@@ -484,6 +485,7 @@ module cur_cache_lookup #(
   assign alloc_way_o   = victim;
   assign alloc_drop_o  = l3_q.drop || invalidate_i;
   assign alloc_pin_o   = l3_in_window && pinned_count < 3'd3;
+  assign alloc_id_o    = l3_q.id;
   assign hit_o         = do_hit;
   assign hit_way_o     = first_way(hit_ways);
   // Every line found valid or pending, and every allocation, turns the tree away from its way

@@ -22,6 +22,7 @@ module cur_cache_state #(
     input  logic [                   1:0] alloc_way_i,
     input  logic                          alloc_drop_i,
     input  logic                          alloc_pin_i,
+    input  logic [   cur_pkg::RowIdW-1:0] alloc_id_i,
     input  logic                          hit_i,
     input  logic [                   1:0] hit_way_i,
     input  logic                          lru_write_i,
@@ -31,6 +32,7 @@ module cur_cache_state #(
     input  logic [              SetW-1:0] fill_set_i,
     input  logic [                   1:0] fill_way_i,
     input  logic                          fill_ok_i,
+    input  logic [   cur_pkg::RowIdW-1:0] fill_id_i,
     // queued hit read or released
     input  logic                          release_i,
     input  logic [              SetW-1:0] release_set_i,
@@ -162,6 +164,19 @@ module cur_cache_state #(
 
 `ifndef SYNTHESIS
   initial assert (Sets >= 64 && (Sets & (Sets - 1)) == 0);
+
+  // Shadow of the owner of each pending line
+  logic [RowIdW-1:0] owner_q[Sets][CacheWays];
+
+  always_ff @(posedge clk_i) begin
+    if (commit_i && alloc_i) begin
+      owner_q[commit_set_i][alloc_way_i] <= alloc_id_i;
+    end
+  end
+
+  a_fill_by_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_i |-> owner_q[fill_set_i][fill_way_i] == fill_id_i);
 
   a_victim_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
