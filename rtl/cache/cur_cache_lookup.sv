@@ -76,7 +76,7 @@ module cur_cache_lookup #(
   localparam int unsigned CreditW = $clog2(HitDepth + 1);
   localparam int unsigned InflightW = $clog2(ArDepth + 1);
   localparam int unsigned BeatW = $clog2(BurstLines);
-  localparam int unsigned Depth = 3;
+  localparam int unsigned Ahead = 3;
 
   typedef struct packed {
     row_ar_t ar;
@@ -97,7 +97,6 @@ module cur_cache_lookup #(
 
   // Commits of the last cycles
   typedef struct packed {
-    logic                 valid;
     logic                 alloc;
     logic [1:0]           way;
     logic                 pin;
@@ -134,6 +133,7 @@ module cur_cache_lookup #(
     return next;
   endfunction
 
+  // Lowest way of a mask
   function automatic logic [1:0] first_way(logic [3:0] ways);
     for (int w = 0; w < 4; w++) begin
       if (ways[w]) return 2'(w);
@@ -245,7 +245,7 @@ module cur_cache_lookup #(
   item_t           l2_q;
   item_t           l3_q;
   item_t           emitted;
-  logic  [Depth:1] snoop_hits_stage;
+  logic  [Ahead:1] snoop_hits_stage;
 
   always_comb begin
     emitted = '0;
@@ -266,22 +266,22 @@ module cur_cache_lookup #(
   assign snoop_hits_stage[3] = snoop_next_valid_i && snoop_next_line_i == l2_q.line;
 
   // Compare each new line with the three ahead of it, whose commits its tag read misses
-  logic  [Depth:1] l0_same_line;
-  logic  [Depth:1] l0_same_set;
-  logic  [Depth:1] l1_same_line_q;
-  logic  [Depth:1] l1_same_set_q;
-  logic  [Depth:1] l2_same_line_q;
-  logic  [Depth:1] l2_same_set_q;
+  logic  [Ahead:1] l0_same_line;
+  logic  [Ahead:1] l0_same_set;
+  logic  [Ahead:1] l1_same_line_q;
+  logic  [Ahead:1] l1_same_set_q;
+  logic  [Ahead:1] l2_same_line_q;
+  logic  [Ahead:1] l2_same_set_q;
   logic            l3_same_line_q;
   logic            l3_same_set_q;
-  item_t           ahead          [Depth:1];
+  item_t           ahead          [Ahead:1];
 
   assign ahead[1] = l1_q;
   assign ahead[2] = l2_q;
   assign ahead[3] = l3_q;
 
   always_comb begin
-    for (int j = 1; j <= Depth; j++) begin
+    for (int j = 1; j <= Ahead; j++) begin
       l0_same_set[j]  = ahead[j].valid && ahead[j].lookup &&
           ahead[j].line[SetW-1:0] == l0_q.line[SetW-1:0];
       l0_same_line[j] = l0_same_set[j] && ahead[j].line[LineAddrW-1:SetW] == l0_q.line[LineAddrW-1:SetW];
@@ -498,7 +498,6 @@ module cur_cache_lookup #(
       hist_q[0] <= '0;
       hist_q[1] <= '0;
     end else begin
-      hist_q[0].valid     <= commit_valid;
       hist_q[0].alloc     <= do_alloc;
       hist_q[0].way       <= victim;
       hist_q[0].pin       <= alloc_pin_o;
