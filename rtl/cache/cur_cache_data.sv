@@ -117,7 +117,9 @@ module cur_cache_data #(
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Choose the source of the next beat, alternating when both wait
+  // Choose the source of the next beat, alternating when both wait. Both sources reach the data
+  // RAM two cycles after the choice and the reorder buffer four cycles after it, so each choice
+  // owns one RAM cycle and one output cycle.
   logic hit_ready;
   logic release_ready;
   logic hit_grant;

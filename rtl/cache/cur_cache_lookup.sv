@@ -141,7 +141,8 @@ module cur_cache_lookup #(
     return 2'd0;
   endfunction
 
-  // Credits of the hit queue and reads in flight
+  // Credits of the hit queue and reads in flight. A burst holds at most 63 undecided entries, so
+  // the 64 credits always leave room for its last line and the queue cannot lock up.
   logic [  CreditW-1:0] credits_q;
   logic [InflightW-1:0] inflight_q;
   logic                 credit_ok;
@@ -397,7 +398,10 @@ module cur_cache_lookup #(
     l3_lru_q       <= read_lru_i;
   end
 
-  // Stage 3: take in the last commit, decide and commit
+  // Stage 3: take in the last commit, decide and commit. The state was read a cycle ago, and only
+  // the last commit is added to it. Other changes of that cycle leave the view on the safe side: a
+  // fill or a release still shows as pending or busy, and a line snooped in that cycle can still
+  // hit, but only for a read accepted before the snoop completed.
   logic [3:0] view_valid;
   logic [3:0] view_pending;
   logic [3:0] view_pinned;

@@ -16,8 +16,8 @@ module cur_cache_pin #(
   localparam int unsigned HighW = LineAddrW - LowW;
 
   // Register the windows twice, the second time with the upper base plus one, so that no compare
-  // is wider than 16 bits. A window written now applies two cycles later. The distance from the
-  // base is taken modulo 2^58, so a window that runs past the top of the addresses wraps to 0.
+  // is wider than 16 bits. A line whose lookup overlaps a window write may see either window. The
+  // distance from the base is taken modulo 2^58, so a window past the top of the addresses wraps.
   pin_window_t [PinWindows-1:0]            pin_q;
   pin_window_t [PinWindows-1:0]            window_q;
   logic        [PinWindows-1:0][HighW-1:0] high_next_q;
