@@ -346,7 +346,9 @@ module cur_cache #(
     ));
 
     a_no_output_in_reset :
-    assert property (@(posedge clk_i) !rst_ni |-> !rob_rsp_o.r_valid && !mem_req_o.ar_valid);
+    assert property (@(posedge clk_i)
+        !rst_ni |-> !rob_rsp_o.r_valid && !mem_req_o.ar_valid && !mem_req_o.r_ready &&
+        !rob_rsp_o.ar_ready);
 `endif
   end
 

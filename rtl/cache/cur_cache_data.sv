@@ -128,7 +128,7 @@ module cur_cache_data #(
 
   assign hit_ready     = entry_valid && decision_valid && !decision_head.miss;
   assign release_ready = entry_valid && decision_valid && decision_head.miss;
-  assign mem_r_ready_o = !hit_ready || prefer_mem_q;
+  assign mem_r_ready_o = rst_ni && (!hit_ready || prefer_mem_q);
   assign mem_grant     = mem_r_valid_i && mem_r_ready_o;
   assign hit_grant     = hit_ready && !mem_grant;
   assign entry_pop     = hit_grant || release_ready;

@@ -167,7 +167,7 @@ module cur_cache_lookup #(
 
   assign seq_last   = !seq_lookup_q || (seq_beat_q == seq_len_q);
   assign emit       = seq_valid_q && credit_ok;
-  assign ar_ready_o = ar_room && (!seq_valid_q || (emit && seq_last));
+  assign ar_ready_o = rst_ni && ar_room && (!seq_valid_q || (emit && seq_last));
   assign accept     = ar_valid_i && ar_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
