@@ -41,10 +41,10 @@ module cur_cache_snoop #(
   assign issue      = snoop_valid_i && !issued_q;
   assign issue_last = beat_q == snoop_i.len;
 
-  // Stage 0: read the tags of the snoop copy
-  logic                 s0_valid_q;
-  logic                 s0_last_q;
-  logic [LineAddrW-1:0] s0_line_q;
+  // Stage 0: read the tags of the snoop copy for the line issued now. The write port keeps a burst
+  // inside one 4 KB page, so later lines only step the low six bits.
+  logic [LineAddrW-1:0] issue_line;
+  logic [LineAddrW-1:0] last_line_q;
   logic                 s1_valid_q;
   logic                 s1_last_q;
   logic [LineAddrW-1:0] s1_line_q;
@@ -52,11 +52,13 @@ module cur_cache_snoop #(
   logic                 s2_last_q;
   logic [     SetW-1:0] s2_set_q;
 
+  assign issue_line = (beat_q == '0) ? snoop_i.line :
+      {last_line_q[LineAddrW-1:6], last_line_q[5:0] + 6'd1};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_q     <= '0;
       issued_q   <= 1'b0;
-      s0_valid_q <= 1'b0;
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
     end else begin
@@ -66,19 +68,17 @@ module cur_cache_snoop #(
       end else if (snoop_ready_o) begin
         issued_q <= 1'b0;
       end
-      s0_valid_q <= issue;
-      s1_valid_q <= s0_valid_q;
+      s1_valid_q <= issue;
       s2_valid_q <= s1_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      s0_line_q <= (beat_q == '0) ? snoop_i.line : {s0_line_q[LineAddrW-1:6], s0_line_q[5:0] + 6'd1};
+      last_line_q <= issue_line;
     end
-    s0_last_q <= issue_last;
-    s1_line_q <= s0_line_q;
-    s1_last_q <= s0_last_q;
+    s1_line_q <= issue_line;
+    s1_last_q <= issue_last;
     s2_set_q  <= s1_line_q[SetW-1:0];
     s2_last_q <= s1_last_q;
   end
@@ -94,8 +94,8 @@ module cur_cache_snoop #(
         .write_i     (commit_i && alloc_i && alloc_way_i == 2'(w)),
         .write_addr_i(commit_line_i[SetW-1:0]),
         .wdata_i     (commit_line_i[LineAddrW-1:SetW]),
-        .read_i      (s0_valid_q),
-        .read_addr_i (s0_line_q[SetW-1:0]),
+        .read_i      (issue),
+        .read_addr_i (issue_line[SetW-1:0]),
         .rdata_o     (tags[w])
     );
   end
