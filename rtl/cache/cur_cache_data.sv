@@ -117,18 +117,25 @@ module cur_cache_data #(
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Choose the source of the next beat, alternating when both wait. Both sources reach the data
-  // RAM two cycles after the choice and the reorder buffer four cycles after it, so each choice
-  // owns one RAM cycle and one output cycle.
-  logic hit_ready;
-  logic release_ready;
-  logic hit_grant;
-  logic mem_grant;
-  logic prefer_mem_q;
+  // Choose the source of the next beat. Memory beats go first, because the reorder buffer waits
+  // for its oldest read, which is most often a miss, while a hit is usually younger. A hit that
+  // has waited HitPatience cycles takes the next slot, so neither source starves. Both sources
+  // reach the data RAM two cycles after the choice and the reorder buffer four cycles after it,
+  // so each choice owns one RAM cycle and one output cycle.
+  localparam int unsigned HitPatience = 16;
+  localparam int unsigned WaitW = $clog2(HitPatience + 1);
+
+  logic             hit_ready;
+  logic             release_ready;
+  logic             hit_grant;
+  logic             mem_grant;
+  logic             hit_turn;
+  logic [WaitW-1:0] hit_wait_q;
 
   assign hit_ready     = entry_valid && decision_valid && !decision_head.miss;
   assign release_ready = entry_valid && decision_valid && decision_head.miss;
-  assign mem_r_ready_o = rst_ni && (!hit_ready || prefer_mem_q);
+  assign hit_turn      = hit_ready && hit_wait_q == WaitW'(HitPatience);
+  assign mem_r_ready_o = rst_ni && !hit_turn;
   assign mem_grant     = mem_r_valid_i && mem_r_ready_o;
   assign hit_grant     = hit_ready && !mem_grant;
   assign entry_pop     = hit_grant || release_ready;
@@ -136,13 +143,13 @@ module cur_cache_data #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prefer_mem_q <= 1'b0;
-      popped_q     <= '0;
+      hit_wait_q <= '0;
+      popped_q   <= '0;
     end else begin
-      if (mem_grant) begin
-        prefer_mem_q <= 1'b0;
-      end else if (hit_grant) begin
-        prefer_mem_q <= 1'b1;
+      if (!hit_ready || hit_grant) begin
+        hit_wait_q <= '0;
+      end else begin
+        hit_wait_q <= hit_wait_q + 1'b1;
       end
       if (decision_pop) begin
         popped_q <= '0;
@@ -344,9 +351,9 @@ module cur_cache_data #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mem_r_valid_i && !mem_r_ready_o |=> mem_r_ready_o);
 
-  a_hit_fair :
+  a_hit_wait_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      hit_ready && !hit_grant |=> hit_ready && hit_grant);
+      hit_ready |-> ##[0:HitPatience] hit_grant);
 
 `endif
 
