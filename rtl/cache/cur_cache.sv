@@ -345,6 +345,117 @@ module cur_cache #(
         mem_rsp_i.r
     ));
 
+    // Shadow of the snoop order. A line filled by a read accepted no later than the first cycle of
+    // a burst holding it may carry data of before the write, so no read accepted after that
+    // burst's acknowledge may hit it. Reads accepted later fetch the written data.
+    localparam int unsigned Sets = Lines / CacheWays;
+    localparam int unsigned History = 256;
+
+    longint unsigned                 cycle_q;
+    longint unsigned                 accept_cycle_q [1 << RowIdW];
+    logic            [LineAddrW-1:0] shadow_line_q  [       Sets] [CacheWays];
+    longint unsigned                 fill_accept_q  [       Sets] [CacheWays];
+    logic                            stale_q        [       Sets] [CacheWays];
+    longint unsigned                 stale_cycle_q  [       Sets] [CacheWays];
+    snoop_t                          history_q      [    History];
+    longint unsigned                 history_start_q[    History];
+    longint unsigned                 history_done_q [    History];
+    logic                            history_valid_q[    History];
+    int unsigned                     history_next_q;
+    logic                            in_burst_q;
+    longint unsigned                 burst_start_q;
+    longint unsigned                 burst_start;
+    logic                            snoop_done;
+    logic                            stale_hit;
+
+    // Tell whether a burst holds a line
+    function automatic logic burst_holds(snoop_t burst, logic [LineAddrW-1:0] line);
+      logic [LineAddrW-1:0] first;
+      first = burst.line;
+      return first[LineAddrW-1:6] == line[LineAddrW-1:6] && line[5:0] >= first[5:0] &&
+          32'(line[5:0]) <= 32'(first[5:0]) + 32'(burst.len);
+    endfunction
+
+    assign snoop_done  = snoop_valid_i && snoop_ready_o;
+    assign burst_start = in_burst_q ? burst_start_q : cycle_q;
+
+    always @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cycle_q        <= 0;
+        history_next_q <= 0;
+        in_burst_q     <= 1'b0;
+        for (int b = 0; b < History; b++) begin
+          history_valid_q[b] <= 1'b0;
+        end
+        for (int s = 0; s < Sets; s++) begin
+          for (int w = 0; w < CacheWays; w++) begin
+            stale_q[s][w] <= 1'b0;
+          end
+        end
+      end else begin
+        cycle_q <= cycle_q + 1;
+
+        // Note each read's handshake and each burst's first cycle
+        if (rob_req_i.ar_valid && ar_ready) begin
+          accept_cycle_q[rob_ar.id] <= cycle_q;
+        end
+        if (snoop_valid_i && !in_burst_q) begin
+          burst_start_q <= cycle_q;
+        end
+        in_burst_q <= snoop_valid_i && !snoop_ready_o;
+
+        // Mark the lines of an acknowledged burst that older reads filled
+        if (snoop_done) begin
+          history_q[history_next_q] <= snoop_i;
+          history_start_q[history_next_q] <= burst_start;
+          history_done_q[history_next_q] <= cycle_q;
+          history_valid_q[history_next_q] <= 1'b1;
+          history_next_q <= (history_next_q == History - 1) ? 0 : history_next_q + 1;
+          for (int l = 0; l <= int'(snoop_i.len); l++) begin
+            automatic logic [LineAddrW-1:0] line = snoop_i.line + LineAddrW'(l);
+            for (int w = 0; w < CacheWays; w++) begin
+              if (shadow_line_q[line[SetW-1:0]][w] == line && !stale_q[line[SetW-1:0]][w] &&
+                  fill_accept_q[line[SetW-1:0]][w] <= burst_start) begin
+                stale_q[line[SetW-1:0]][w]       <= 1'b1;
+                stale_cycle_q[line[SetW-1:0]][w] <= cycle_q;
+              end
+            end
+          end
+        end
+
+        // Mark an allocation made after the acknowledge of a burst that began before its read
+        if (commit && alloc) begin
+          automatic logic            found = 1'b0;
+          automatic longint unsigned first = 0;
+          for (int b = 0; b < History; b++) begin
+            if (history_valid_q[b] && burst_holds(
+                    history_q[b], commit_line
+                ) && history_start_q[b] >= accept_cycle_q[alloc_id] &&
+                    (!found || history_done_q[b] < first)) begin
+              found = 1'b1;
+              first = history_done_q[b];
+            end
+          end
+          if (snoop_done && burst_holds(
+                  snoop_i, commit_line
+              ) && burst_start >= accept_cycle_q[alloc_id] && !found) begin
+            found = 1'b1;
+            first = cycle_q;
+          end
+          shadow_line_q[commit_set][alloc_way] <= commit_line;
+          fill_accept_q[commit_set][alloc_way] <= accept_cycle_q[alloc_id];
+          stale_q[commit_set][alloc_way]       <= found;
+          stale_cycle_q[commit_set][alloc_way] <= first;
+        end
+      end
+    end
+
+    assign stale_hit = hit && stale_q[commit_set][hit_way] &&
+        accept_cycle_q[alloc_id] > stale_cycle_q[commit_set][hit_way];
+
+    a_no_hit_after_snoop :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !stale_hit);
+
     a_no_output_in_reset :
     assert property (@(posedge clk_i)
         !rst_ni |-> !rob_rsp_o.r_valid && !mem_req_o.ar_valid && !mem_req_o.r_ready &&

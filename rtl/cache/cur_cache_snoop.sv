@@ -32,41 +32,37 @@ module cur_cache_snoop #(
 
   localparam int unsigned TagW = LineAddrW - SetW;
 
-  // Issue the lines of the burst, then wait for the last one to be applied
-  logic [7:0] beat_q;
-  logic       issued_q;
-  logic       issue;
-  logic       issue_last;
+  // Issue one line a cycle, bursts back to back
+  localparam int unsigned PageLines = 4096 / 64;
+  localparam int unsigned PageW = $clog2(PageLines);
 
-  assign issue      = snoop_valid_i && !issued_q;
-  assign issue_last = beat_q == snoop_i.len;
+  logic [PageW-1:0] beat_q;
+  logic             issue;
+  logic             issue_last;
+
+  assign issue      = snoop_valid_i;
+  assign issue_last = 8'(beat_q) == snoop_i.len;
 
   // Stage 0: read the tags of the snoop copy for the line issued now. The write port keeps a burst
-  // inside one 4 KB page, so later lines only step the low six bits.
+  // inside one 4 KB page, so later lines only step the line within the page.
   logic [LineAddrW-1:0] issue_line;
   logic [LineAddrW-1:0] last_line_q;
   logic                 s1_valid_q;
-  logic                 s1_last_q;
   logic [LineAddrW-1:0] s1_line_q;
   logic                 s2_valid_q;
-  logic                 s2_last_q;
   logic [     SetW-1:0] s2_set_q;
 
   assign issue_line = (beat_q == '0) ? snoop_i.line :
-      {last_line_q[LineAddrW-1:6], last_line_q[5:0] + 6'd1};
+      {last_line_q[LineAddrW-1:PageW], last_line_q[PageW-1:0] + 1'b1};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_q     <= '0;
-      issued_q   <= 1'b0;
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
     end else begin
       if (issue) begin
-        beat_q   <= issue_last ? '0 : beat_q + 1'b1;
-        issued_q <= issue_last;
-      end else if (snoop_ready_o) begin
-        issued_q <= 1'b0;
+        beat_q <= issue_last ? '0 : beat_q + 1'b1;
       end
       s1_valid_q <= issue;
       s2_valid_q <= s1_valid_q;
@@ -78,9 +74,7 @@ module cur_cache_snoop #(
       last_line_q <= issue_line;
     end
     s1_line_q <= issue_line;
-    s1_last_q <= issue_last;
     s2_set_q  <= s1_line_q[SetW-1:0];
-    s2_last_q <= s1_last_q;
   end
 
   logic [3:0][TagW-1:0] tags;
@@ -131,9 +125,13 @@ module cur_cache_snoop #(
     end
   end
 
+  // Acknowledge the burst as its last line is issued. The line reaches the line state two cycles
+  // later, while a read accepted after the acknowledge reads the line state four cycles after its
+  // handshake at the earliest, and reads already in the lookup pipeline are marked drop by the
+  // compares with the line applied next.
   assign apply_o       = s2_valid_q;
   assign apply_set_o   = s2_set_q;
-  assign snoop_ready_o = s2_valid_q && s2_last_q;
+  assign snoop_ready_o = issue && issue_last;
 
 `ifndef SYNTHESIS
   a_snoop_stable :
@@ -147,7 +145,7 @@ module cur_cache_snoop #(
 
   a_one_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      snoop_valid_i |-> 32'(snoop_i.line[11:6]) + 32'(snoop_i.len) < 64);
+      snoop_valid_i |-> 32'(snoop_i.line[6+:PageW]) + 32'(snoop_i.len) < PageLines);
 `endif
 
 endmodule
