@@ -47,6 +47,7 @@ module cur_cache #(
     localparam int unsigned LineAddrW = AddrW - 6;
     localparam int unsigned SetW = $clog2(Lines / CacheWays);
     localparam int unsigned RecordW = 1 + SetW + 3 * BurstLines;
+    localparam int unsigned CountW = $clog2(BurstLines + 1);
 
     // Lookup
     row_ar_t                 rob_ar;
@@ -83,7 +84,7 @@ module cur_cache #(
     logic                    entry_last;
     logic                    decision_push;
     logic                    decision_miss;
-    logic    [          6:0] decision_count;
+    logic    [   CountW-1:0] decision_count;
     logic                    entry_done;
     logic                    record_write;
     logic    [   RowIdW-1:0] record_id;
@@ -100,7 +101,8 @@ module cur_cache #(
         .SetW      (SetW),
         .LineAddrW (LineAddrW),
         .BurstLines(BurstLines),
-        .RecordW   (RecordW)
+        .RecordW   (RecordW),
+        .CountW    (CountW)
     ) u_lookup (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
@@ -244,7 +246,8 @@ module cur_cache #(
         .HitDepth  (HitDepth),
         .SetW      (SetW),
         .BurstLines(BurstLines),
-        .RecordW   (RecordW)
+        .RecordW   (RecordW),
+        .CountW    (CountW)
     ) u_data (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
@@ -321,6 +324,9 @@ module cur_cache #(
 
 `ifndef SYNTHESIS
     initial assert (Port < Cfg.ports);
+
+    // The hit queue must hold a whole burst, or a long hit could wait on credits for ever
+    initial assert (BurstLines <= HitDepth);
 
     // The reorder buffer takes every beat
     a_rob_takes_beats :

@@ -5,7 +5,8 @@ module cur_cache_data #(
     parameter int unsigned   HitDepth   = 64,
     parameter int unsigned   SetW       = $clog2(Cfg.cache_lines / cur_pkg::CacheWays),
     parameter int unsigned   BurstLines = 64,
-    parameter int unsigned   RecordW    = 1 + SetW + 3 * BurstLines
+    parameter int unsigned   RecordW    = 1 + SetW + 3 * BurstLines,
+    parameter int unsigned   CountW     = $clog2(BurstLines + 1)
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
@@ -17,7 +18,7 @@ module cur_cache_data #(
     input  logic                                  entry_last_i,
     input  logic                                  decision_push_i,
     input  logic                                  decision_miss_i,
-    input  logic            [                6:0] decision_count_i,
+    input  logic            [         CountW-1:0] decision_count_i,
     output logic                                  entry_done_o,
     // record of each read sent to memory
     input  logic                                  record_write_i,
@@ -57,22 +58,22 @@ module cur_cache_data #(
   } entry_t;
 
   typedef struct packed {
-    logic       miss;
-    logic [6:0] count;
+    logic              miss;
+    logic [CountW-1:0] count;
   } decision_t;
 
   // Queued hits and the decision of their bursts
-  entry_t          entry_in;
-  entry_t          entry_head;
-  logic            entry_valid;
-  logic            entry_in_ready;
-  logic            entry_pop;
-  decision_t       decision_in;
-  decision_t       decision_head;
-  logic            decision_valid;
-  logic            decision_in_ready;
-  logic            decision_pop;
-  logic      [6:0] popped_q;
+  entry_t                 entry_in;
+  entry_t                 entry_head;
+  logic                   entry_valid;
+  logic                   entry_in_ready;
+  logic                   entry_pop;
+  decision_t              decision_in;
+  decision_t              decision_head;
+  logic                   decision_valid;
+  logic                   decision_in_ready;
+  logic                   decision_pop;
+  logic      [CountW-1:0] popped_q;
 
   assign entry_in.set      = entry_set_i;
   assign entry_in.way      = entry_way_i;
@@ -139,7 +140,7 @@ module cur_cache_data #(
   assign mem_grant     = mem_r_valid_i && mem_r_ready_o;
   assign hit_grant     = hit_ready && !mem_grant;
   assign entry_pop     = hit_grant || release_ready;
-  assign decision_pop  = entry_pop && (popped_q + 7'd1 == decision_head.count);
+  assign decision_pop  = entry_pop && (popped_q + CountW'(1) == decision_head.count);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -154,7 +155,7 @@ module cur_cache_data #(
       if (decision_pop) begin
         popped_q <= '0;
       end else if (entry_pop) begin
-        popped_q <= popped_q + 7'd1;
+        popped_q <= popped_q + CountW'(1);
       end
     end
   end
@@ -330,7 +331,7 @@ module cur_cache_data #(
   a_entry_decided :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       entry_pop |-> decision_valid && (decision_head.miss ||
-      entry_head.last == (popped_q + 7'd1 == decision_head.count)));
+      entry_head.last == (popped_q + CountW'(1) == decision_head.count)));
 
   a_one_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(mem_grant && hit_grant));

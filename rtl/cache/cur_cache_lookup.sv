@@ -7,7 +7,8 @@ module cur_cache_lookup #(
     parameter int unsigned   SetW       = $clog2(Cfg.cache_lines / cur_pkg::CacheWays),
     parameter int unsigned   LineAddrW  = cur_pkg::AddrW - 6,
     parameter int unsigned   BurstLines = 64,
-    parameter int unsigned   RecordW    = 1 + SetW + 3 * BurstLines
+    parameter int unsigned   RecordW    = 1 + SetW + 3 * BurstLines,
+    parameter int unsigned   CountW     = $clog2(BurstLines + 1)
 ) (
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
@@ -59,7 +60,7 @@ module cur_cache_lookup #(
     output logic                                       entry_last_o,
     output logic                                       decision_push_o,
     output logic                                       decision_miss_o,
-    output logic                 [                6:0] decision_count_o,
+    output logic                 [         CountW-1:0] decision_count_o,
     input  logic                                       entry_done_i,
     // record of a read sent to memory, for its beats
     output logic                                       record_write_o,
@@ -529,7 +530,7 @@ module cur_cache_lookup #(
   assign decision_push_o  = commit_valid &&
       ((burst_hit && l3_q.last) || (hit_so_far && !line_hit && l3_q.beat != '0));
   assign decision_miss_o = !burst_hit;
-  assign decision_count_o = burst_hit ? 7'(l3_q.beat) + 7'd1 : 7'(l3_q.beat);
+  assign decision_count_o = burst_hit ? CountW'(l3_q.beat) + CountW'(1) : CountW'(l3_q.beat);
 
   // Record the way each line of a missing burst took
   logic [BurstLines-1:0][2:0] ways_q;
