@@ -138,7 +138,8 @@ class BackwardJob(m.Job):
                   "grad_base": self.grad_base, "grad_stride": self.grad_stride, "lr": self.lr,
                   "eps": self.eps, "state_base": self.state_base}
         fields.update(self.desc_override)
-        struct.pack_into("<I", desc, 0x44, (fields["optimizer"] & 1) | ((fields["table_format"] & 1) << 1))
+        struct.pack_into("<I", desc, 0x44, (fields["optimizer"] & 1) | ((fields["table_format"] & 1) << 1)
+                         | self.cache_bits())
         struct.pack_into("<QIII", desc, 0x48, fields["grad_base"], fields["grad_stride"], fields["lr"],
                          fields["eps"])
         struct.pack_into("<Q", desc, 0x60, fields["state_base"])
@@ -392,3 +393,27 @@ def evaluate_backward(job, mem, read_errors=(), write_errors=(), training=True):
             updates.append(Update(b, p, index, row_addr, row_data, state_addr, state_data))
 
     return BackwardResult(m.ST_OK, len(job.bags), 0, 0, zeroed, updates, image)
+
+
+def lines_of(addr, length):
+    first = addr & ~(m.LINE - 1)
+    return (addr + length - first + m.LINE - 1) // m.LINE
+
+
+def row_port_beats(job, result):
+    """Row-port beats of a backward job that ran to its end: (all beats, gradient beats).
+
+    Each bag with an update reads its gradient row once, each update reads its row, and each
+    Adagrad update also reads its state word."""
+    if result.status != m.ST_OK:
+        raise ValueError("read beats are known only for a job that completes OK")
+    grad = 0
+    other = 0
+    bags = sorted({u.bag for u in result.updates})
+    for b in bags:
+        grad += lines_of(job.grad_addr(b), 4 * job.dim)
+    for u in result.updates:
+        other += lines_of(u.row_addr, job.row_size())
+        if u.state_addr is not None:
+            other += lines_of(u.state_addr, 4)
+    return grad + other, grad

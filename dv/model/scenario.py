@@ -11,38 +11,46 @@ import sls_model as m
 REG_ID = 0x000
 REG_VERSION = 0x004
 VERSION_MAJOR = 1
-VERSION_MINOR = 0
+VERSION_MINOR = 1
 REG_BUILD0 = 0x008
 REG_BUILD1 = 0x00C
 REG_IRQ = 0x010
+REG_BUILD2 = 0x014
+
+# Hot-row cache registers
+CACHE_CTRL = 0x020
+CACHE_CMD = 0x024
+CMD_INVALIDATE, CMD_UNPIN, CMD_CLEAR = 0x1, 0x2, 0x4
+PIN_BASE_LO, PIN_BASE_HI, PIN_LINES, PIN_CTRL = 0x0, 0x4, 0x8, 0xC
+PIN_WINDOWS = 4
 
 CTRL, STATUS, DESC_LO, DESC_HI, DESC_SIZE, DESC_TAIL, DESC_HEAD = 0x00, 0x04, 0x08, 0x0C, 0x10, 0x14, 0x18
 CPL_LO, CPL_HI, CPL_SIZE, CPL_HEAD, CPL_TAIL = 0x1C, 0x20, 0x24, 0x28, 0x2C
 IRQ_STATUS, ERR_STATUS, ERR_BAG, ERR_POS = 0x30, 0x34, 0x38, 0x3C
 
 BUILDS = {
-    "default": dict(define="CfgDefault", ports=4, reducers=8, lanes=16, reads=256, jobs=4),
-    "reduced": dict(define="CfgReduced", ports=1, reducers=2, lanes=8, reads=256, jobs=4),
-    "smallest": dict(define="CfgSmallest", ports=1, reducers=2, lanes=8, reads=32, jobs=2),
-    "largest": dict(define="CfgLargest", ports=4, reducers=16, lanes=32, reads=256, jobs=8),
-    "two_ports": dict(define="CfgTwoPorts", ports=2, reducers=8, lanes=16, reads=256, jobs=4),
-    "two_reducers": dict(define="CfgTwoReducers", ports=4, reducers=2, lanes=16, reads=256, jobs=4),
+    "default": dict(define="CfgDefault", ports=4, reducers=8, lanes=16, reads=256, jobs=4, cache=1024),
+    "reduced": dict(define="CfgReduced", ports=1, reducers=2, lanes=8, reads=256, jobs=4, cache=256),
+    "smallest": dict(define="CfgSmallest", ports=1, reducers=2, lanes=8, reads=32, jobs=2, cache=0),
+    "largest": dict(define="CfgLargest", ports=4, reducers=16, lanes=32, reads=256, jobs=8, cache=4096),
+    "two_ports": dict(define="CfgTwoPorts", ports=2, reducers=8, lanes=16, reads=256, jobs=4, cache=1024),
+    "two_reducers": dict(define="CfgTwoReducers", ports=4, reducers=2, lanes=16, reads=256, jobs=4, cache=1024),
     "three_reducers": dict(define="CfgThreeReducers", ports=4, reducers=3, lanes=16, reads=256,
-                           jobs=4),
+                           jobs=4, cache=1024),
     "twelve_reducers": dict(define="CfgTwelveReducers", ports=4, reducers=12, lanes=16, reads=256,
-                            jobs=4),
+                            jobs=4, cache=1024),
     "sixteen_reducers": dict(define="CfgSixteenReducers", ports=4, reducers=16, lanes=8, reads=256,
-                             jobs=4),
-    "reads64": dict(define="CfgReads64", ports=4, reducers=8, lanes=16, reads=64, jobs=4),
-    "reads128": dict(define="CfgReads128", ports=4, reducers=8, lanes=16, reads=128, jobs=4),
+                             jobs=4, cache=1024),
+    "reads64": dict(define="CfgReads64", ports=4, reducers=8, lanes=16, reads=64, jobs=4, cache=1024),
+    "reads128": dict(define="CfgReads128", ports=4, reducers=8, lanes=16, reads=128, jobs=4, cache=1024),
     "train": dict(define="CfgTraining", ports=4, reducers=8, lanes=16, reads=256, jobs=4,
-                  training=True),
+                  training=True, cache=1024),
     "train_reduced": dict(define="CfgTrainingReduced", ports=1, reducers=2, lanes=8, reads=256,
-                          jobs=4, training=True),
+                          jobs=4, training=True, cache=256),
     "train_smallest": dict(define="CfgTrainingSmallest", ports=1, reducers=2, lanes=8, reads=32,
-                           jobs=2, training=True),
+                           jobs=2, training=True, cache=0),
     "train_largest": dict(define="CfgTrainingLargest", ports=4, reducers=16, lanes=32, reads=256,
-                          jobs=8, training=True),
+                          jobs=8, training=True, cache=4096),
 }
 
 POLL_LIMIT = 400000
@@ -50,6 +58,14 @@ POLL_LIMIT = 400000
 
 def ring_reg(ring, offset):
     return 0x100 + 0x40 * ring + offset
+
+
+def pin_reg(window, offset):
+    return 0x040 + 0x10 * window + offset
+
+
+def counter_reg(port, offset):
+    return 0x080 + 0x10 * port + offset
 
 
 class Ring:
@@ -93,6 +109,9 @@ class Scenario:
         self.write_error_ranges = []
         self.job_writes = {}
         self.images = []
+
+        # Lines that the testbench rewrites at run time, as another writer would
+        self.rewrites = m.Memory()
 
     # Program primitives
     def cmd(self, *words):
@@ -138,8 +157,52 @@ class Scenario:
     def memory_now(self):
         """The memory as the next job will find it: the loaded image with expected writes applied."""
         if not self.training:
-            return self.mem
+            if not self.rewrites.lines:
+                return self.mem
+            out = m.Memory()
+            out.lines = {k: bytearray(v) for k, v in self.mem.lines.items()}
+            out.lines.update({k: bytearray(v) for k, v in self.rewrites.lines.items()})
+            return out
         return m.Image.overlay(self.mem, self.image.lines)
+
+    def rewrite(self, addr, data):
+        """Have the testbench replace whole lines of memory now, while no job reads them."""
+        assert addr % m.LINE == 0 and len(data) % m.LINE == 0
+        for k in range(0, len(data), m.LINE):
+            line = addr + k
+            self.cmd("MWL", line, int.from_bytes(data[k:k + m.LINE], "little"))
+            if self.training:
+                self.image.write(line, data[k:k + m.LINE])
+            else:
+                self.rewrites.lines[line] = bytearray(data[k:k + m.LINE])
+
+    # Hot-row cache registers
+    def cache_enable(self, on=True):
+        self.write(CACHE_CTRL, int(on))
+
+    def cache_command(self, bits):
+        self.write(CACHE_CMD, bits)
+
+    def pin_window(self, window, base, lines, enable=True):
+        """Pin window over lines [base, base + 64 x lines) of byte addresses."""
+        self.write(pin_reg(window, PIN_CTRL), 0)
+        self.write(pin_reg(window, PIN_BASE_LO), base & 0xFFFFFFFF)
+        self.write(pin_reg(window, PIN_BASE_HI), base >> 32)
+        self.write(pin_reg(window, PIN_LINES), lines)
+        self.write(pin_reg(window, PIN_CTRL), int(enable))
+
+    def cache_mark(self):
+        """Clear the counters and start the read log's count; every job must have completed."""
+        self.cache_command(CMD_CLEAR)
+        self.cmd("CMARK")
+
+    def cache_check(self, name, beats, lookups=None):
+        """Memory beats since the mark = beats - hits, and lines looked up if given."""
+        self.cmd("CIDENT", name, beats, 0 if lookups is None else lookups, int(lookups is not None))
+
+    def cache_window_reads(self, name, first, last, limit=0):
+        """Memory reads of each line of [first, last] since the mark, at most limit."""
+        self.cmd("CLINES", name, first & ~(m.LINE - 1), last & ~(m.LINE - 1), limit)
 
     def expect_write(self, addr, data):
         self.image.write(addr, data)
@@ -347,6 +410,7 @@ class Scenario:
         build0 = (cfg["jobs"] << 24) | (cfg["lanes"] << 16) | (cfg["reducers"] << 8) | cfg["ports"]
         self.read(REG_BUILD0, build0)
         self.read(REG_BUILD1, cfg["reads"] | (int(self.training) << 16), 0x1FFFF)
+        self.read(REG_BUILD2, cfg["cache"], 0xFFFF)
 
     # Output files
     def finish(self, workdir):
@@ -365,8 +429,9 @@ class Scenario:
                         flag = " 1" if len(item) > 2 and item[2] else ""
                         f.write(f"J {item[1]:x}{flag}\n")
                     else:
-                        _, ring, data, keep, last, user = item
-                        f.write(f"B {ring:x} {data:0128x} {keep:016x} {last:x} {user:09x}\n")
+                        _, ring, data, keep, last, user = item[:6]
+                        alt = f" {item[6]:0128x}" if len(item) > 6 else ""
+                        f.write(f"B {ring:x} {data:0128x} {keep:016x} {last:x} {user:09x}{alt}\n")
         for name, lines in self.images:
             m.Image.dump(self.mem, lines, os.path.join(workdir, name))
         with open(os.path.join(workdir, "meta.json"), "w") as f:

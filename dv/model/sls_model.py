@@ -356,7 +356,8 @@ class Job:
                  table_skew=0, pool=POOL_SUM, out_fmt=OUT_FP32, log2_chunk=4,
                  index64=False, offset64=False, weights=None, pad_index=None,
                  bounds_abort=False, irq=False, first_offset=0, offsets=None,
-                 values="mixed", desc_override=None, table=None, out_base=None, out_stride=None):
+                 values="mixed", desc_override=None, table=None, out_base=None, out_stride=None,
+                 cache_no_alloc=False, cache_invalidate=False):
         self.rng = rng
         self.dim = dim
         self.row_fmt = row_fmt
@@ -375,6 +376,8 @@ class Job:
         self.weights_en = weights is not None or pool == POOL_WEIGHTED
         self.out_base = out_base
         self.out_stride = out_stride
+        self.cache_no_alloc = cache_no_alloc
+        self.cache_invalidate = cache_invalidate
 
         # Table: shared with another job, or placed here
         rbytes = row_bytes(row_fmt, dim)
@@ -430,6 +433,7 @@ class Job:
             "pad_index": self.pad_index, "offsets_addr": self.offsets_addr,
             "indices_addr": self.indices_addr, "weights_addr": self.weights_addr,
             "out_base": self.out_base or 0, "out_stride": self.out_stride or 0,
+            "cache": self.cache_bits(),
         }
         fields.update(self.desc_override)
         desc = bytearray(DESC_BYTES)
@@ -438,8 +442,12 @@ class Job:
         struct.pack_into("<I", desc, 0x14, fields["bag_count"])
         struct.pack_into("<QQQQ", desc, 0x18, fields["pad_index"], fields["offsets_addr"],
                          fields["indices_addr"], fields["weights_addr"])
-        struct.pack_into("<QI", desc, 0x38, fields["out_base"], fields["out_stride"])
+        struct.pack_into("<QII", desc, 0x38, fields["out_base"], fields["out_stride"], fields["cache"])
         return bytes(desc)
+
+    def cache_bits(self):
+        """Word 0x44 bits 2 (no-allocate) and 3 (invalidate before start)."""
+        return int(self.cache_no_alloc) << 2 | int(self.cache_invalidate) << 3
 
     def row_values(self):
         rng = self.rng

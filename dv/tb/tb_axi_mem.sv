@@ -5,6 +5,8 @@ module tb_axi_mem #(
     parameter int unsigned DataW    = 512,
     parameter bit          RowPort  = 1'b1,
     parameter bit          HasWrite = 1'b0,
+    parameter int unsigned Port     = 0,
+    parameter bit          RreadyHigh = 1'b1,
     parameter string       Name     = "mem"
 ) (
     input  logic               clk_i,
@@ -159,7 +161,7 @@ module tb_axi_mem #(
       if (since_reset < ReleaseCycles) since_reset <= since_reset + 1;
 
       // Ready outside reset
-      if (RowPort && since_reset >= ReleaseCycles && !r_ready_i)
+      if (RowPort && RreadyHigh && since_reset >= ReleaseCycles && !r_ready_i)
         fail($sformatf("%s: RREADY low", Name));
 
       // Accept a read
@@ -188,6 +190,12 @@ module tb_axi_mem #(
       if (r_valid_o && r_ready_i) begin
         foreach (reads[i]) begin
           if (reads[i].tag == cur_tag) begin
+            if (RowPort) begin
+              served[Port]++;
+              served_line.push_back(beat_addr(reads[i].addr, reads[i].beat) & ~addr_t'(LineBytes - 1));
+              served_port.push_back(Port);
+              served_cycle.push_back(now);
+            end
             reads[i].beat++;
             if (reads[i].beat > reads[i].len) reads.delete(i);
             break;

@@ -25,6 +25,8 @@ module tb_axis_sink #(
     logic               last;
     logic [UserW-1:0]   user;
     bit                 abortable;
+    bit                 has_alt;
+    logic [DataW-1:0]   alt;
   } item_t;
 
   item_t       items          [    $];
@@ -67,9 +69,10 @@ module tb_axis_sink #(
             items.push_back(it);
           end else if (kind == "B") begin
             it = '{default: '0};
-            void'($sscanf(
-                line, "%s %h %h %h %h %h", kind, it.ring, it.data, it.keep, it.last, it.user
-            ));
+            // A seventh field is a second data value that the beat may carry instead
+            it.has_alt = $sscanf(
+                line, "%s %h %h %h %h %h %h", kind, it.ring, it.data, it.keep, it.last, it.user, it.alt
+            ) == 7;
             it.seg = cur;
             items.push_back(it);
           end
@@ -217,7 +220,8 @@ module tb_axis_sink #(
       job_bags[r][jobs_entered[r]-1] = cur_job_bags[r];
     end
     for (int unsigned j = 0; j < DataW / 8; j++) mask[8*j+:8] = {8{e.keep[j]}};
-    if (((tdata_i ^ e.data) & mask) != 0 || tkeep_i != e.keep || tlast_i != e.last || tuser_i != e.user)
+    if ((((tdata_i ^ e.data) & mask) != 0 && !(e.has_alt && ((tdata_i ^ e.alt) & mask) == 0))
+        || tkeep_i != e.keep || tlast_i != e.last || tuser_i != e.user)
       fail($sformatf(
            {
              "stream: beat %0d (ring %0d, bag %0d) differs\n",

@@ -54,6 +54,14 @@ package tb_mem_pkg;
   int unsigned tready_pct = 100;
   int unsigned sink_seg = 0;
 
+  // Read log of the row ports: beats served per port, and the line, port and cycle of each beat
+  localparam int unsigned LogPorts = 4;
+  longint now = 0;
+  longint served[LogPorts];
+  addr_t served_line[$];
+  int unsigned served_port[$];
+  longint served_cycle[$];
+
   localparam int unsigned MaxErrors = 20;
   int unsigned errors = 0;
 
@@ -89,6 +97,11 @@ package tb_mem_pkg;
     end
     $fclose(fd);
     $display("TB: loaded %0d memory lines from %s", count, path);
+  endfunction
+
+  // Replace one whole line at run time, as another writer would
+  function automatic void write_line(addr_t addr, line_t value);
+    mem[addr&~addr_t'(LineBytes-1)] = value;
   endfunction
 
   function automatic line_t read_line(addr_t addr);

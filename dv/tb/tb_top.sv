@@ -306,9 +306,11 @@ module tb_top;
     tb_axi_mem #(
         .IdW     (RowIdW),
         .DataW   (RowDataW),
-        .RowPort (1'b1),
-        .HasWrite(1'b0),
-        .Name    ($sformatf("row port %0d", p))
+        .RowPort   (1'b1),
+        .HasWrite  (1'b0),
+        .Name      ($sformatf("row port %0d", p)),
+        .Port      (p),
+        .RreadyHigh(Cfg.cache_lines == 0)
     ) row_mem (
         .clk_i     (clk),
         .rst_ni    (rst_n),
@@ -363,6 +365,7 @@ module tb_top;
   // Cycle count and watchdog
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    now = cycle;
     if (cycle > max_cycles) begin
       fail($sformatf("watchdog: no end after %0d cycles", max_cycles));
       $display("TB FAIL: hang");
@@ -472,6 +475,126 @@ module tb_top;
     for (int unsigned k = lo; k < hi; k++) sum += index_bucket_beats[k];
     return int'(sum * 100 / (longint'(BucketCycles) * (hi - lo)));
   endfunction
+
+  // Hot-row cache: counters and the read log since the last CMARK
+  localparam logic [11:0] CacheCmd = 12'h024;
+  localparam logic [11:0] CacheCounters = 12'h080;
+  longint mark_served[LogPorts];
+  int unsigned mark_log = 0;
+  int unsigned phase_log = 0;
+  longint elapsed[string];
+
+  // Check memory beats = row-read beats - hit beats, and lookups if given, over all ports
+  task automatic cache_identity(string name, longint total, longint lookups, bit check_lookups);
+    logic [31:0] value;
+    logic err;
+    longint mem_beats;
+    longint hits;
+    longint looked;
+    longint overflows;
+    mem_beats = 0;
+    hits = 0;
+    looked = 0;
+    overflows = 0;
+    for (int unsigned p = 0; p < LogPorts; p++) begin
+      longint port_hits;
+      longint port_lookups;
+      apb_read(CacheCounters + 12'(16 * p) + 12'h4, value, err);
+      port_hits = value;
+      if (err) fail($sformatf("cache counters of port %0d: PSLVERR", p));
+      apb_read(CacheCounters + 12'(16 * p), value, err);
+      port_lookups = value;
+      if (err) fail($sformatf("cache counters of port %0d: PSLVERR", p));
+      apb_read(CacheCounters + 12'(16 * p) + 12'h8, value, err);
+      if (err) fail($sformatf("cache counters of port %0d: PSLVERR", p));
+      if ((p >= Ports || Cfg.cache_lines == 0) && (port_hits != 0 || port_lookups != 0 || value != 0))
+        fail($sformatf(
+             "cache counters of port %0d: %0d lookups, %0d hits, %0d overflows on a port without cache",
+             p, port_lookups, port_hits, value));
+      $display("TB: cache %s: port %0d, %0d memory beats, %0d lookups, %0d hits, %0d pin overflows",
+               name, p, served[p] - mark_served[p], port_lookups, port_hits, value);
+      mem_beats += served[p] - mark_served[p];
+      hits += port_hits;
+      looked += port_lookups;
+      overflows += value;
+    end
+    if (mem_beats != total - hits)
+      fail($sformatf(
+           "cache %s: %0d memory beats, expected %0d row-read beats - %0d hits = %0d",
+           name, mem_beats, total, hits, total - hits));
+    if (check_lookups && looked != lookups)
+      fail($sformatf("cache %s: %0d lines looked up, expected %0d", name, looked, lookups));
+    $display("METRIC %s_hits %0d", name, hits);
+    $display("METRIC %s_memory_beats %0d", name, mem_beats);
+    $display("METRIC %s_lookups %0d", name, looked);
+    $display("METRIC %s_pin_overflows %0d", name, overflows);
+    $display("METRIC %s_hit_permille %0d", name, total == 0 ? 0 : hits * 1000 / total);
+  endtask
+
+  // Memory reads of the lines [first, last] since the mark, at most limit a line
+  function automatic void cache_lines_read(addr_t first, addr_t last, longint limit, string name);
+    int unsigned count[addr_t];
+    longint total;
+    total = 0;
+    for (int unsigned k = mark_log; k < served_line.size(); k++) begin
+      addr_t line;
+      line = served_line[k];
+      if (line < first || line > last) continue;
+      total++;
+      if (!count.exists(line)) count[line] = 0;
+      count[line]++;
+      if (count[line] == limit + 1)
+        fail($sformatf(
+             "cache %s: line %h read from memory on port %0d at cycle %0d, %0d reads allowed",
+             name, line, served_port[k], served_cycle[k], limit));
+    end
+    $display("TB: cache %s: %0d memory beats of %0d lines in %h to %h", name, total, count.size(),
+             first, last);
+    $display("METRIC %s_window_beats %0d", name, total);
+  endfunction
+
+  // Lines of [first, last] that a port read in the phase before the mark must not be read again
+  // by that port after it
+  function automatic void cache_pinned(addr_t first, addr_t last, string name);
+    bit warm[int unsigned][addr_t];
+    longint pairs;
+    longint again;
+    pairs = 0;
+    again = 0;
+    for (int unsigned k = phase_log; k < mark_log; k++) begin
+      if (served_line[k] < first || served_line[k] > last) continue;
+      if (!warm[served_port[k]].exists(served_line[k])) pairs++;
+      warm[served_port[k]][served_line[k]] = 1'b1;
+    end
+    for (int unsigned k = mark_log; k < served_line.size(); k++) begin
+      if (!warm.exists(served_port[k]) || !warm[served_port[k]].exists(served_line[k])) continue;
+      again++;
+      if (again == 1)
+        fail($sformatf(
+             "cache %s: pinned line %h read again from memory on port %0d at cycle %0d",
+             name, served_line[k], served_port[k], served_cycle[k]));
+    end
+    $display("TB: cache %s: %0d lines of ports pinned before the mark, %0d memory beats of them after",
+             name, pairs, again);
+    $display("METRIC %s_pinned_pairs %0d", name, pairs);
+    $display("METRIC %s_pinned_reads %0d", name, again);
+  endfunction
+
+  // Hits of all ports since the counters were cleared, within [low, high]
+  task automatic cache_hits(string name, longint low, longint high);
+    logic [31:0] value;
+    logic err;
+    longint hits;
+    hits = 0;
+    for (int unsigned p = 0; p < LogPorts; p++) begin
+      apb_read(CacheCounters + 12'(16 * p) + 12'h4, value, err);
+      if (err) fail($sformatf("cache counters of port %0d: PSLVERR", p));
+      hits += value;
+    end
+    if (hits < low || hits > high)
+      fail($sformatf("cache %s: %0d hits, expected %0d to %0d", name, hits, low, high));
+    else $display("TB: cache %s: %0d hits, expected %0d to %0d", name, hits, low, high);
+  endtask
 
   // APB4 master
 
@@ -694,6 +817,48 @@ module tb_top;
         "ELAPSED": begin
           void'($sscanf(line, "%s %s", cmd, path));
           $display("METRIC %s %0d", path, cycle - mark);
+          elapsed[path] = cycle - mark;
+        end
+        "NOMORE": begin
+          string other;
+          void'($sscanf(line, "%s %s %s", cmd, path, other));
+          if (!elapsed.exists(path) || !elapsed.exists(other)) fail("NOMORE: cycles not measured");
+          else if (elapsed[path] > elapsed[other])
+            fail($sformatf(
+                 "%s took %0d cycles, more than the %0d of %s",
+                 path, elapsed[path], elapsed[other], other));
+        end
+        "CMARK": begin
+          for (int unsigned p = 0; p < LogPorts; p++) mark_served[p] = served[p];
+          phase_log = mark_log;
+          mark_log  = served_line.size();
+        end
+        "CPINNED": begin
+          void'($sscanf(line, "%s %s %h %h", cmd, path, a, b));
+          cache_pinned(a, b, path);
+        end
+        "CHITS": begin
+          void'($sscanf(line, "%s %s %h %h", cmd, path, a, b));
+          cache_hits(path, a, b);
+        end
+        "CIDENT": begin
+          void'($sscanf(line, "%s %s %h %h %h", cmd, path, a, b, c));
+          cache_identity(path, a, b, c[0]);
+        end
+        "CLINES": begin
+          void'($sscanf(line, "%s %s %h %h %h", cmd, path, a, b, c));
+          cache_lines_read(a, b, c, path);
+        end
+        "CREG": begin
+          void'($sscanf(line, "%s %s %h", cmd, path, a));
+          apb_read(a[11:0], rdata, err);
+          if (err) fail($sformatf("APB read %h: PSLVERR", a[11:0]));
+          $display("METRIC %s %0d", path, rdata);
+        end
+        "MWL": begin
+          tb_mem_pkg::line_t value;
+          void'($sscanf(line, "%s %h %h", cmd, a, value));
+          write_line(a, value);
         end
         "LATARM": latency_armed = 1'b1;
         "IRQ": begin
