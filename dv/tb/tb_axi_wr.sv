@@ -1,8 +1,9 @@
 // AXI4 write memory of the training port
 
 module tb_axi_wr #(
-    parameter type req_t = cur_pkg::wr_axi_req_t,
-    parameter type rsp_t = cur_pkg::wr_axi_rsp_t
+    parameter type req_t      = cur_pkg::wr_axi_req_t,
+    parameter type rsp_t      = cur_pkg::wr_axi_rsp_t,
+    parameter bit  BreadyHigh = 1'b1
 ) (
     input  logic clk_i,
     input  logic rst_ni,
@@ -133,7 +134,7 @@ module tb_axi_wr #(
     end else begin
       cycle = cycle + 1;
       if (since_reset < ReleaseCycles) since_reset <= since_reset + 1;
-      if (since_reset >= ReleaseCycles && !req_i.b_ready) fail("write port: BREADY low");
+      if (BreadyHigh && since_reset >= ReleaseCycles && !req_i.b_ready) fail("write port: BREADY low");
 
       // Retire the response on the bus, which frees its ID
       if (rsp_o.b_valid && req_i.b_ready) begin

@@ -59,8 +59,10 @@ module tb_top;
       .irq_o        (irq)
   );
 
-  // Write memory on the pooled-row and update port
-  tb_axi_wr wr_mem (
+  // Write memory on the pooled-row and update port; the caches' snoops may hold BREADY low
+  tb_axi_wr #(
+      .BreadyHigh(Cfg.cache_lines == 0)
+  ) wr_mem (
       .clk_i (clk),
       .rst_ni(rst_n),
       .req_i (wr_req),

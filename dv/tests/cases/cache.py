@@ -172,6 +172,18 @@ def counter_identity(s):
     s.cache_enable(False)
     run_measured(s, "disabled", [t.job(s, random_bags(s.rng, 10, 0, 30, t.rows), log2_chunk=4)],
                  enabled=False)
+
+    # A line that fails is not kept, so a second job fails on it as well
+    s.cache_enable(True)
+    t = SharedTable(s, rows=500, dim=16)
+    bad = 77
+    s.slverr(t.addr(bad), t.addr(bad) + 63)
+    for k in range(2):
+        bags = random_bags(s.rng, 12, 1, 10, t.rows)
+        bags[6 + k].insert(2, bad)
+        result = s.submit(0, [t.job(s, bags, log2_chunk=4)])[0]
+        assert result.status == m.ST_READ_ERROR
+        s.expect_records(0, 1)
     s.check_stream_done()
     s.max_cycles = 600000
 
