@@ -52,26 +52,31 @@ module cur_sls_core #(
   localparam int unsigned LineBits = Cfg.lanes * FpW;
 
   // Job table and control
-  job_t       [Cfg.jobs-1:0] job_table;
-  logic                      job_start_valid;
-  logic                      job_start_ready;
-  logic       [    JobW-1:0] job_start;
-  logic       [Cfg.jobs-1:0] abort;
-  logic                      desc_rd_valid;
-  logic                      desc_rd_ready;
-  desc_rd_t                  desc_rd;
-  logic                      desc_beat_valid;
-  logic                      desc_beat_ready;
-  desc_beat_t                desc_beat;
-  logic                      cpl_wr_valid;
-  logic                      cpl_wr_ready;
-  cpl_wr_t                   cpl_wr;
-  logic                      cpl_resp_valid;
-  logic                      cpl_resp_err;
-  logic                      done_valid;
-  logic                      done_ready;
-  done_t                     done;
-  logic                      upd_done_valid;
+  job_t        [Cfg.jobs-1:0] job_table;
+  logic                       job_start_valid;
+  logic                       job_start_ready;
+  logic        [    JobW-1:0] job_start;
+  logic        [Cfg.jobs-1:0] abort;
+  logic                       desc_rd_valid;
+  logic                       desc_rd_ready;
+  desc_rd_t                   desc_rd;
+  logic                       desc_beat_valid;
+  logic                       desc_beat_ready;
+  desc_beat_t                 desc_beat;
+  logic                       cpl_wr_valid;
+  logic                       cpl_wr_ready;
+  cpl_wr_t                    cpl_wr;
+  logic                       cpl_resp_valid;
+  logic                       cpl_resp_err;
+  logic                       done_valid;
+  logic                       done_ready;
+  done_t                      done;
+  logic                       upd_done_valid;
+  // The cache control has no reader until the caches are placed
+  /* verilator lint_off UNUSEDSIGNAL */
+  cache_ctrl_t                cache_ctrl;
+  cache_cmd_t                 cache_cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign job_table_o      = job_table;
   assign abort_o          = abort;
@@ -110,7 +115,10 @@ module cur_sls_core #(
       .done_valid_i     (done_valid),
       .done_ready_o     (done_ready),
       .done_i           (done),
-      .irq_o            (irq_o)
+      .irq_o            (irq_o),
+      .cache_ctrl_o     (cache_ctrl),
+      .cache_cmd_o      (cache_cmd),
+      .cache_cnt_i      ('0)
   );
 
   // Offsets, indices and the index buffer

@@ -12,11 +12,14 @@
 #define CUR_SLS_BUILD0         0x008u
 #define CUR_SLS_BUILD1         0x00Cu
 #define CUR_SLS_IRQ_SUMMARY    0x010u
+#define CUR_SLS_BUILD2         0x014u
+#define CUR_SLS_CACHE_CTRL     0x020u
+#define CUR_SLS_CACHE_CMD      0x024u
 
 #define CUR_SLS_ID_VALUE       0x4355534Cu
-#define CUR_SLS_VERSION_VALUE  0x00010000u
+#define CUR_SLS_VERSION_VALUE  0x00010001u
 
-/* VERSION fields: 0x00010000 is version 1.0 */
+/* VERSION fields: 0x00010001 is version 1.1 */
 #define CUR_SLS_VERSION_MAJOR(v)    (((uint32_t)(v) >> 16) & 0xFFFFu)
 #define CUR_SLS_VERSION_MINOR(v)    ((uint32_t)(v) & 0xFFFFu)
 
@@ -27,6 +30,38 @@
 #define CUR_SLS_BUILD0_JOBS(v)      (((uint32_t)(v) >> 24) & 0xFFu)
 #define CUR_SLS_BUILD1_READS(v)     ((uint32_t)(v) & 0xFFFFu)
 #define CUR_SLS_BUILD1_TRAINING(v)  (((uint32_t)(v) >> 16) & 0x1u)
+#define CUR_SLS_BUILD2_CACHE_LINES(v) ((uint32_t)(v) & 0xFFFFu)
+
+/* Hot-row cache: CACHE_CTRL and CACHE_CMD bits */
+#define CUR_SLS_CACHE_CTRL_ENABLE      (1u << 0)
+#define CUR_SLS_CACHE_CMD_INVALIDATE   (1u << 0)
+#define CUR_SLS_CACHE_CMD_UNPIN        (1u << 1)
+#define CUR_SLS_CACHE_CMD_CLEAR        (1u << 2)
+#define CUR_SLS_CACHE_LINE_BYTES       64u
+
+/* Pin windows, shared by every port */
+#define CUR_SLS_PIN_WINDOWS    4u
+#define CUR_SLS_PIN_BASE       0x040u
+#define CUR_SLS_PIN_STRIDE     0x010u
+#define CUR_SLS_PIN_REG(window, offset) \
+  (CUR_SLS_PIN_BASE + CUR_SLS_PIN_STRIDE * (uint32_t)(window) + (uint32_t)(offset))
+
+#define CUR_SLS_PIN_BASE_LO    0x0u
+#define CUR_SLS_PIN_BASE_HI    0x4u
+#define CUR_SLS_PIN_LINES      0x8u
+#define CUR_SLS_PIN_CTRL       0xCu
+#define CUR_SLS_PIN_CTRL_ENABLE  (1u << 0)
+#define CUR_SLS_PIN_BASE_ALIGN   64u
+
+/* Cache counters of each read port, 32 bits and wrapping */
+#define CUR_SLS_CACHE_CNT_BASE     0x080u
+#define CUR_SLS_CACHE_CNT_STRIDE   0x010u
+#define CUR_SLS_CACHE_CNT_REG(port, offset) \
+  (CUR_SLS_CACHE_CNT_BASE + CUR_SLS_CACHE_CNT_STRIDE * (uint32_t)(port) + (uint32_t)(offset))
+
+#define CUR_SLS_CACHE_CNT_LOOKUPS        0x0u
+#define CUR_SLS_CACHE_CNT_HITS           0x4u
+#define CUR_SLS_CACHE_CNT_PIN_OVERFLOWS  0x8u
 
 /* Ring register windows */
 #define CUR_SLS_RINGS          4u
@@ -133,9 +168,11 @@ enum cur_sls_op {
   CUR_SLS_OP_BACKWARD = 1
 };
 
-/* Training control word at descriptor byte 0x44 */
+/* Control word at descriptor byte 0x44: training bits, and cache bits of both variants */
 #define CUR_SLS_TRAIN_ADAGRAD         (1u << 0)
 #define CUR_SLS_TRAIN_TABLE_BF16      (1u << 1)
+#define CUR_SLS_CACHE_NO_ALLOC        (1u << 2)
+#define CUR_SLS_CACHE_INVALIDATE      (1u << 3)
 
 /* Build the descriptor control word */
 #define CUR_SLS_CTRL_WORD(dim, row_fmt, pool, out_fmt, log2_c, op)                      \

@@ -11,38 +11,47 @@ import sls_model as m
 REG_ID = 0x000
 REG_VERSION = 0x004
 VERSION_MAJOR = 1
-VERSION_MINOR = 0
+VERSION_MINOR = 1
 REG_BUILD0 = 0x008
 REG_BUILD1 = 0x00C
 REG_IRQ = 0x010
+REG_BUILD2 = 0x014
 
 CTRL, STATUS, DESC_LO, DESC_HI, DESC_SIZE, DESC_TAIL, DESC_HEAD = 0x00, 0x04, 0x08, 0x0C, 0x10, 0x14, 0x18
 CPL_LO, CPL_HI, CPL_SIZE, CPL_HEAD, CPL_TAIL = 0x1C, 0x20, 0x24, 0x28, 0x2C
 IRQ_STATUS, ERR_STATUS, ERR_BAG, ERR_POS = 0x30, 0x34, 0x38, 0x3C
 
 BUILDS = {
-    "default": dict(define="CfgDefault", ports=4, reducers=8, lanes=16, reads=256, jobs=4),
-    "reduced": dict(define="CfgReduced", ports=1, reducers=2, lanes=8, reads=256, jobs=4),
-    "smallest": dict(define="CfgSmallest", ports=1, reducers=2, lanes=8, reads=32, jobs=2),
-    "largest": dict(define="CfgLargest", ports=4, reducers=16, lanes=32, reads=256, jobs=8),
-    "two_ports": dict(define="CfgTwoPorts", ports=2, reducers=8, lanes=16, reads=256, jobs=4),
-    "two_reducers": dict(define="CfgTwoReducers", ports=4, reducers=2, lanes=16, reads=256, jobs=4),
+    "default": dict(define="CfgDefault", ports=4, reducers=8, lanes=16, reads=256, jobs=4,
+                    cache_lines=1024),
+    "reduced": dict(define="CfgReduced", ports=1, reducers=2, lanes=8, reads=256, jobs=4,
+                    cache_lines=256),
+    "smallest": dict(define="CfgSmallest", ports=1, reducers=2, lanes=8, reads=32, jobs=2,
+                     cache_lines=0),
+    "largest": dict(define="CfgLargest", ports=4, reducers=16, lanes=32, reads=256, jobs=8,
+                    cache_lines=4096),
+    "two_ports": dict(define="CfgTwoPorts", ports=2, reducers=8, lanes=16, reads=256, jobs=4,
+                      cache_lines=1024),
+    "two_reducers": dict(define="CfgTwoReducers", ports=4, reducers=2, lanes=16, reads=256, jobs=4,
+                         cache_lines=1024),
     "three_reducers": dict(define="CfgThreeReducers", ports=4, reducers=3, lanes=16, reads=256,
-                           jobs=4),
+                           jobs=4, cache_lines=1024),
     "twelve_reducers": dict(define="CfgTwelveReducers", ports=4, reducers=12, lanes=16, reads=256,
-                            jobs=4),
+                            jobs=4, cache_lines=1024),
     "sixteen_reducers": dict(define="CfgSixteenReducers", ports=4, reducers=16, lanes=8, reads=256,
-                             jobs=4),
-    "reads64": dict(define="CfgReads64", ports=4, reducers=8, lanes=16, reads=64, jobs=4),
-    "reads128": dict(define="CfgReads128", ports=4, reducers=8, lanes=16, reads=128, jobs=4),
+                             jobs=4, cache_lines=1024),
+    "reads64": dict(define="CfgReads64", ports=4, reducers=8, lanes=16, reads=64, jobs=4,
+                    cache_lines=1024),
+    "reads128": dict(define="CfgReads128", ports=4, reducers=8, lanes=16, reads=128, jobs=4,
+                     cache_lines=1024),
     "train": dict(define="CfgTraining", ports=4, reducers=8, lanes=16, reads=256, jobs=4,
-                  training=True),
+                  training=True, cache_lines=1024),
     "train_reduced": dict(define="CfgTrainingReduced", ports=1, reducers=2, lanes=8, reads=256,
-                          jobs=4, training=True),
+                          jobs=4, training=True, cache_lines=256),
     "train_smallest": dict(define="CfgTrainingSmallest", ports=1, reducers=2, lanes=8, reads=32,
-                           jobs=2, training=True),
+                           jobs=2, training=True, cache_lines=0),
     "train_largest": dict(define="CfgTrainingLargest", ports=4, reducers=16, lanes=32, reads=256,
-                          jobs=8, training=True),
+                          jobs=8, training=True, cache_lines=4096),
 }
 
 POLL_LIMIT = 400000
@@ -347,6 +356,7 @@ class Scenario:
         build0 = (cfg["jobs"] << 24) | (cfg["lanes"] << 16) | (cfg["reducers"] << 8) | cfg["ports"]
         self.read(REG_BUILD0, build0)
         self.read(REG_BUILD1, cfg["reads"] | (int(self.training) << 16), 0x1FFFF)
+        self.read(REG_BUILD2, cfg["cache_lines"])
 
     # Output files
     def finish(self, workdir):

@@ -5,30 +5,33 @@ module cur_regs #(
     parameter type           apb_req_t = cur_pkg::apb_req_t,
     parameter type           apb_rsp_t = cur_pkg::apb_rsp_t
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  apb_req_t                                 apb_req_i,
-    output apb_rsp_t                                 apb_rsp_o,
-    output logic                                     desc_rd_valid_o,
-    input  logic                                     desc_rd_ready_i,
-    output cur_pkg::desc_rd_t                        desc_rd_o,
-    input  logic                                     desc_beat_valid_i,
-    output logic                                     desc_beat_ready_o,
-    input  cur_pkg::desc_beat_t                      desc_beat_i,
-    output logic                                     cpl_wr_valid_o,
-    input  logic                                     cpl_wr_ready_i,
-    output cur_pkg::cpl_wr_t                         cpl_wr_o,
-    input  logic                                     cpl_resp_valid_i,
-    input  logic                                     cpl_resp_err_i,
-    output cur_pkg::job_t       [      Cfg.jobs-1:0] job_table_o,
-    output logic                                     job_start_valid_o,
-    input  logic                                     job_start_ready_i,
-    output logic                [ cur_pkg::JobW-1:0] job_start_o,
-    output logic                [      Cfg.jobs-1:0] abort_o,
-    input  logic                                     done_valid_i,
-    output logic                                     done_ready_o,
-    input  cur_pkg::done_t                           done_i,
-    output logic                [cur_pkg::Rings-1:0] irq_o
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  apb_req_t                                  apb_req_i,
+    output apb_rsp_t                                  apb_rsp_o,
+    output logic                                      desc_rd_valid_o,
+    input  logic                                      desc_rd_ready_i,
+    output cur_pkg::desc_rd_t                         desc_rd_o,
+    input  logic                                      desc_beat_valid_i,
+    output logic                                      desc_beat_ready_o,
+    input  cur_pkg::desc_beat_t                       desc_beat_i,
+    output logic                                      cpl_wr_valid_o,
+    input  logic                                      cpl_wr_ready_i,
+    output cur_pkg::cpl_wr_t                          cpl_wr_o,
+    input  logic                                      cpl_resp_valid_i,
+    input  logic                                      cpl_resp_err_i,
+    output cur_pkg::job_t        [      Cfg.jobs-1:0] job_table_o,
+    output logic                                      job_start_valid_o,
+    input  logic                                      job_start_ready_i,
+    output logic                 [ cur_pkg::JobW-1:0] job_start_o,
+    output logic                 [      Cfg.jobs-1:0] abort_o,
+    input  logic                                      done_valid_i,
+    output logic                                      done_ready_o,
+    input  cur_pkg::done_t                            done_i,
+    output logic                 [cur_pkg::Rings-1:0] irq_o,
+    output cur_pkg::cache_ctrl_t                      cache_ctrl_o,
+    output cur_pkg::cache_cmd_t                       cache_cmd_o,
+    input  cur_pkg::cache_cnt_t  [     Cfg.ports-1:0] cache_cnt_i
 );
 
   import cur_pkg::*;
@@ -55,6 +58,7 @@ module cur_regs #(
     status_e             verdict;
     logic                aborted;
     logic                backward;
+    logic                invalidate;
     logic                irq_en;
     status_e             fin_status;
     logic                fin_zeroed;
@@ -113,6 +117,8 @@ module cur_regs #(
       keep.eps         = '1;
       keep.state_base  = '1;
     end
+    keep.cache_no_alloc   = 1'b1;
+    keep.cache_invalidate = 1'b1;
     return keep;
   endfunction
 
@@ -150,34 +156,39 @@ module cur_regs #(
   logic                                  record_irq_q;
   logic     [   RingW-1:0]               cpl_ring_q;
   cpl_rec_t                              record_q;
+  logic                                  start_invalidate;
 
   cur_regs_file #(
       .Cfg      (Cfg),
       .apb_req_t(apb_req_t),
       .apb_rsp_t(apb_rsp_t)
   ) u_file (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .apb_req_i       (apb_req_i),
-      .apb_rsp_o       (apb_rsp_o),
-      .ring_ready_o    (ring_ready),
-      .desc_base_o     (desc_base),
-      .desc_head_o     (desc_head),
-      .cpl_base_o      (cpl_base),
-      .cpl_tail_o      (cpl_tail),
-      .abort_o         (ring_abort),
-      .ring_busy_i     (ring_busy_q),
-      .fetch_valid_i   (pick),
-      .fetch_ring_i    (pick_ring),
-      .desc_err_valid_i(desc_err_valid),
-      .desc_err_ring_i (desc_err_ring),
-      .desc_err_index_i(desc_err_index),
-      .record_valid_i  (record_valid),
-      .record_ring_i   (cpl_ring_q),
-      .record_err_i    (cpl_resp_err_i),
-      .record_irq_i    (record_irq_q),
-      .record_i        (record_q),
-      .irq_o           (irq_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .apb_req_i         (apb_req_i),
+      .apb_rsp_o         (apb_rsp_o),
+      .ring_ready_o      (ring_ready),
+      .desc_base_o       (desc_base),
+      .desc_head_o       (desc_head),
+      .cpl_base_o        (cpl_base),
+      .cpl_tail_o        (cpl_tail),
+      .abort_o           (ring_abort),
+      .ring_busy_i       (ring_busy_q),
+      .fetch_valid_i     (pick),
+      .fetch_ring_i      (pick_ring),
+      .desc_err_valid_i  (desc_err_valid),
+      .desc_err_ring_i   (desc_err_ring),
+      .desc_err_index_i  (desc_err_index),
+      .record_valid_i    (record_valid),
+      .record_ring_i     (cpl_ring_q),
+      .record_err_i      (cpl_resp_err_i),
+      .record_irq_i      (record_irq_q),
+      .record_i          (record_q),
+      .irq_o             (irq_o),
+      .cache_ctrl_o      (cache_ctrl_o),
+      .cache_cmd_o       (cache_cmd_o),
+      .cache_cnt_i       (cache_cnt_i),
+      .start_invalidate_i(start_invalidate)
   );
 
   // Hold job slots, allocated and freed in admission order
@@ -214,6 +225,7 @@ module cur_regs #(
       assign slot_view[j].verdict    = verdict_q[j];
       assign slot_view[j].aborted    = abort_q[j];
       assign slot_view[j].backward   = job_table_o[j].desc.op == OpBackward;
+      assign slot_view[j].invalidate = job_table_o[j].desc.cache_invalidate;
       assign slot_view[j].irq_en     = job_table_o[j].desc.irq_en;
       assign slot_view[j].fin_status = fin_status_q[j];
       assign slot_view[j].fin_zeroed = fin_zeroed_q[j];
@@ -404,6 +416,8 @@ module cur_regs #(
   logic               job_start_valid_q;
   logic    [PtrW-1:0] job_start_q;
   status_e            local_status;
+  logic               invalidate_wait;
+  logic               invalidated_q;
 
   assign start_pending = (slot_view[start_ptr_q].state == SlotDecoded);
   assign start_run = (slot_view[start_ptr_q].verdict == StatusOk) && !slot_view[start_ptr_q].aborted;
@@ -422,8 +436,23 @@ module cur_regs #(
     end
   end
 
-  assign start_hold = Cfg.training
-      && (backward_in_flight || (slot_view[start_ptr_q].backward && job_in_flight));
+  // Invalidate the caches for a job that asks, once every earlier job has completed, and start
+  // it a cycle later
+  assign invalidate_wait  = slot_view[start_ptr_q].invalidate && !invalidated_q;
+  assign start_invalidate = start_pending && start_run && invalidate_wait && !job_in_flight;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      invalidated_q <= 1'b0;
+    end else if (start_take) begin
+      invalidated_q <= 1'b0;
+    end else if (start_invalidate) begin
+      invalidated_q <= 1'b1;
+    end
+  end
+
+  assign start_hold = invalidate_wait || (Cfg.training
+      && (backward_in_flight || (slot_view[start_ptr_q].backward && job_in_flight)));
   assign local_status  = (slot_view[start_ptr_q].verdict != StatusOk) ?
       slot_view[start_ptr_q].verdict : StatusAborted;
 
@@ -774,6 +803,17 @@ module cur_regs #(
     assign running[j]          = state_q[j] == SlotRunning;
     assign running_backward[j] = running[j] && slot_view[j].backward;
   end
+
+  // Invalidate before start with every earlier job completed, and start only after the pulse
+  a_invalidate_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_invalidate |-> running == '0);
+  a_invalidate_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_invalidate |=> cache_cmd_o.invalidate);
+  a_invalidate_before_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_take && start_run && slot_view[start_ptr_q].invalidate
+      |-> invalidated_q && running == '0);
 
   a_backward_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) running_backward != '0 |-> $onehot(

@@ -5,34 +5,41 @@ module cur_regs_file #(
     parameter type           apb_req_t = cur_pkg::apb_req_t,
     parameter type           apb_rsp_t = cur_pkg::apb_rsp_t
 ) (
-    input  logic                                                             clk_i,
-    input  logic                                                             rst_ni,
+    input  logic                                                                clk_i,
+    input  logic                                                                rst_ni,
     // verilator lint_off UNUSEDSIGNAL
     // Protection and the byte offset within a word do not change the access
-    input  apb_req_t                                                         apb_req_i,
+    input  apb_req_t                                                            apb_req_i,
     // verilator lint_on UNUSEDSIGNAL
-    output apb_rsp_t                                                         apb_rsp_o,
-    output logic              [   cur_pkg::Rings-1:0]                        ring_ready_o,
-    output logic              [   cur_pkg::Rings-1:0][   cur_pkg::AddrW-1:0] desc_base_o,
-    output logic              [   cur_pkg::Rings-1:0][cur_pkg::DescIdxW-1:0] desc_head_o,
-    output logic              [   cur_pkg::Rings-1:0][   cur_pkg::AddrW-1:0] cpl_base_o,
-    output logic              [   cur_pkg::Rings-1:0][cur_pkg::DescIdxW-1:0] cpl_tail_o,
-    output logic              [   cur_pkg::Rings-1:0]                        abort_o,
-    input  logic              [   cur_pkg::Rings-1:0]                        ring_busy_i,
-    input  logic                                                             fetch_valid_i,
-    input  logic              [   cur_pkg::RingW-1:0]                        fetch_ring_i,
-    input  logic                                                             desc_err_valid_i,
-    input  logic              [   cur_pkg::RingW-1:0]                        desc_err_ring_i,
-    input  logic              [cur_pkg::DescIdxW-1:0]                        desc_err_index_i,
-    input  logic                                                             record_valid_i,
-    input  logic              [   cur_pkg::RingW-1:0]                        record_ring_i,
-    input  logic                                                             record_err_i,
-    input  logic                                                             record_irq_i,
+    output apb_rsp_t                                                            apb_rsp_o,
+    output logic                 [   cur_pkg::Rings-1:0]                        ring_ready_o,
+    output logic                 [   cur_pkg::Rings-1:0][   cur_pkg::AddrW-1:0] desc_base_o,
+    output logic                 [   cur_pkg::Rings-1:0][cur_pkg::DescIdxW-1:0] desc_head_o,
+    output logic                 [   cur_pkg::Rings-1:0][   cur_pkg::AddrW-1:0] cpl_base_o,
+    output logic                 [   cur_pkg::Rings-1:0][cur_pkg::DescIdxW-1:0] cpl_tail_o,
+    output logic                 [   cur_pkg::Rings-1:0]                        abort_o,
+    input  logic                 [   cur_pkg::Rings-1:0]                        ring_busy_i,
+    input  logic                                                                fetch_valid_i,
+    input  logic                 [   cur_pkg::RingW-1:0]                        fetch_ring_i,
+    input  logic                                                                desc_err_valid_i,
+    input  logic                 [   cur_pkg::RingW-1:0]                        desc_err_ring_i,
+    input  logic                 [cur_pkg::DescIdxW-1:0]                        desc_err_index_i,
+    input  logic                                                                record_valid_i,
+    input  logic                 [   cur_pkg::RingW-1:0]                        record_ring_i,
+    input  logic                                                                record_err_i,
+    input  logic                                                                record_irq_i,
     // verilator lint_off UNUSEDSIGNAL
     // The error record keeps the status, index, bag and position only
-    input  cur_pkg::cpl_rec_t                                                record_i,
+    input  cur_pkg::cpl_rec_t                                                   record_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic              [   cur_pkg::Rings-1:0]                        irq_o
+    output logic                 [   cur_pkg::Rings-1:0]                        irq_o,
+    output cur_pkg::cache_ctrl_t                                                cache_ctrl_o,
+    output cur_pkg::cache_cmd_t                                                 cache_cmd_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // A build without the cache reads no counter
+    input  cur_pkg::cache_cnt_t  [        Cfg.ports-1:0]                        cache_cnt_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                                                start_invalidate_i
 );
 
   import cur_pkg::*;
@@ -51,6 +58,7 @@ module cur_regs_file #(
   logic             ring_page;
   logic [RingW-1:0] ring_sel;
   logic [      5:0] ring_offset;
+  logic             global_mapped;
   logic             mapped;
 
   assign access = apb_req_i.psel && apb_req_i.penable;
@@ -59,7 +67,7 @@ module cur_regs_file #(
   assign ring_page = (apb_req_i.paddr[11:8] == PageRings);
   assign ring_sel = apb_req_i.paddr[7:6];
   assign ring_offset = {apb_req_i.paddr[5:2], 2'b00};
-  assign mapped = ring_page || (global_page && (apb_req_i.paddr[7:2] <= 6'(RegIrqSummary >> 2)));
+  assign mapped = ring_page || (global_page && global_mapped);
 
   for (genvar b = 0; b < 4; b++) begin : g_strobe
     assign strobe_mask[8*b+:8] = {8{apb_req_i.pstrb[b]}};
@@ -335,6 +343,121 @@ module cur_regs_file #(
 
   assign abort_o = abort_q;
 
+  // Decode the global page: identity, cache control, pin windows and counters
+  logic [      7:0] global_offset;
+  logic             cache_ctrl_sel;
+  logic             cache_cmd_sel;
+  logic             pin_sel;
+  logic             cnt_sel;
+  logic [PortW-1:0] group_sel;
+  logic [      3:0] group_offset;
+
+  assign global_offset = {apb_req_i.paddr[7:2], 2'b00};
+  assign cache_ctrl_sel = (global_offset == RegCacheCtrl[7:0]);
+  assign cache_cmd_sel = (global_offset == RegCacheCmd[7:0]);
+  assign pin_sel = (global_offset[7:6] == RegPinBase[7:6]);
+  assign cnt_sel = (global_offset[7:6] == RegCacheCntBase[7:6]);
+  assign group_sel = global_offset[5:4];
+  assign group_offset = global_offset[3:0];
+  assign global_mapped = (global_offset <= RegBuild2[7:0]) || cache_ctrl_sel || cache_cmd_sel
+      || pin_sel || (cnt_sel && (group_offset <= CacheCntOverflows));
+
+  // Cache enable and pin windows
+  logic                             cache_write;
+  logic [          31:0]            global_old;
+  logic [          31:0]            global_new;
+  logic                             cache_enable_q;
+  logic [PinWindows-1:0]            pin_enable_q;
+  logic [PinWindows-1:0][AddrW-1:6] pin_base_q;
+  logic [PinWindows-1:0][     31:0] pin_lines_q;
+  logic                             invalidate_q;
+  logic                             unpin_q;
+  logic                             clear_q;
+
+  assign cache_write = write && global_page;
+  assign global_new  = (global_old & ~strobe_mask) | (apb_req_i.pwdata & strobe_mask);
+
+  // Merge byte strobes into the old value
+  always_comb begin
+    global_old = '0;
+    if (cache_ctrl_sel) begin
+      global_old = 32'(cache_enable_q);
+    end else if (pin_sel) begin
+      unique case (group_offset)
+        PinBaseLo: global_old = {pin_base_q[group_sel][31:6], 6'b0};
+        PinBaseHi: global_old = pin_base_q[group_sel][63:32];
+        PinLines:  global_old = pin_lines_q[group_sel];
+        default:   global_old = 32'(pin_enable_q[group_sel]);
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cache_enable_q <= 1'b0;
+      pin_enable_q   <= '0;
+      pin_base_q     <= '0;
+      pin_lines_q    <= '0;
+    end else begin
+      if (cache_write && cache_ctrl_sel) begin
+        cache_enable_q <= global_new[CacheCtrlEnable];
+      end
+      for (int w = 0; w < PinWindows; w++) begin
+        if (cache_write && pin_sel && (group_sel == PortW'(w))) begin
+          unique case (group_offset)
+            PinBaseLo: pin_base_q[w][31:6] <= global_new[31:6];
+            PinBaseHi: pin_base_q[w][63:32] <= global_new;
+            PinLines:  pin_lines_q[w] <= global_new;
+            default:   pin_enable_q[w] <= global_new[0];
+          endcase
+        end
+      end
+    end
+  end
+
+  // Pulse cache commands for one cycle. Clearing the enable also invalidates, so lines
+  // filled before it can never hit after a later enable.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      invalidate_q <= 1'b0;
+      unpin_q      <= 1'b0;
+      clear_q      <= 1'b0;
+    end else begin
+      invalidate_q <= (cache_write && cache_cmd_sel && global_new[CacheCmdInvalidate])
+          || (cache_write && cache_ctrl_sel && cache_enable_q && !global_new[CacheCtrlEnable])
+          || start_invalidate_i;
+      unpin_q <= cache_write && cache_cmd_sel && global_new[CacheCmdUnpin];
+      clear_q <= cache_write && cache_cmd_sel && global_new[CacheCmdClear];
+    end
+  end
+
+  always_comb begin
+    cache_ctrl_o.enable = cache_enable_q;
+    for (int w = 0; w < PinWindows; w++) begin
+      cache_ctrl_o.pin[w].enable = pin_enable_q[w];
+      cache_ctrl_o.pin[w].base   = pin_base_q[w];
+      cache_ctrl_o.pin[w].lines  = pin_lines_q[w];
+    end
+  end
+
+  assign cache_cmd_o = '{invalidate: invalidate_q, unpin: unpin_q, clear: clear_q};
+
+  // Select a port's counter, 0 for a port or a cache the build lacks
+  logic [31:0] cnt_rdata;
+
+  always_comb begin
+    cnt_rdata = '0;
+    for (int p = 0; p < Cfg.ports; p++) begin
+      if (Cfg.cache_lines != 0 && group_sel == PortW'(p)) begin
+        unique case (group_offset)
+          CacheCntLookups: cnt_rdata = cache_cnt_i[p].lookups;
+          CacheCntHits:    cnt_rdata = cache_cnt_i[p].hits;
+          default:         cnt_rdata = cache_cnt_i[p].pin_overflows;
+        endcase
+      end
+    end
+  end
+
   // Capture read data in every selected cycle. The access phase then returns the value sampled
   // one cycle earlier, so no access needs a wait state. The capture flop has no reset, because
   // an access that spans the reset release must return the registers' reset values.
@@ -342,16 +465,24 @@ module cur_regs_file #(
   logic [31:0] rdata_q;
 
   always_comb begin
-    unique case ({
-      apb_req_i.paddr[7:2], 2'b00
-    })
-      8'(RegId): global_rdata = IdValue;
-      8'(RegVersion): global_rdata = VersionValue;
-      8'(RegBuild0): global_rdata = {8'(Cfg.jobs), 8'(Cfg.lanes), 8'(Cfg.reducers), 8'(Cfg.ports)};
-      8'(RegBuild1): global_rdata = {15'b0, Cfg.training, 16'(Cfg.reads)};
-      8'(RegIrqSummary): global_rdata = 32'(irq_o);
-      default: global_rdata = '0;
-    endcase
+    global_rdata = '0;
+    if (pin_sel) begin
+      global_rdata = global_old;
+    end else if (cnt_sel) begin
+      global_rdata = cnt_rdata;
+    end else begin
+      unique case (global_offset)
+        RegId[7:0]: global_rdata = IdValue;
+        RegVersion[7:0]: global_rdata = VersionValue;
+        RegBuild0[7:0]:
+        global_rdata = {8'(Cfg.jobs), 8'(Cfg.lanes), 8'(Cfg.reducers), 8'(Cfg.ports)};
+        RegBuild1[7:0]: global_rdata = {15'b0, Cfg.training, 16'(Cfg.reads)};
+        RegIrqSummary[7:0]: global_rdata = 32'(irq_o);
+        RegBuild2[7:0]: global_rdata = 32'(16'(Cfg.cache_lines));
+        RegCacheCtrl[7:0]: global_rdata = 32'(cache_enable_q);
+        default: global_rdata = '0;
+      endcase
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -407,6 +538,17 @@ module cur_regs_file #(
   // Check no wait states once out of reset
   a_apb_no_wait :
   assert property (@(posedge clk_i) rst_ni |-> apb_rsp_o.pready);
+
+  // Invalidate whenever the cache enable clears, and keep the command register write-only
+  a_disable_invalidates :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(cache_enable_q) |-> invalidate_q);
+  a_cmd_reads_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_req_i.psel && global_page && cache_cmd_sel |=> rdata_q == '0);
+  a_cache_map :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      access && global_page && (global_offset inside {8'h18, 8'h1C, 8'h28, 8'h3C, 8'h8C, 8'hC0})
+      |-> apb_rsp_o.pslverr);
 
   // Keep pointers inside their rings
   for (genvar r = 0; r < Rings; r++) begin : g_ring_checks

@@ -9,7 +9,7 @@ BOTH = ["default", "reduced"]
 
 def registers(s):
     s.check_ids()
-    s.read_error(0x014)
+    s.read_error(0x018)
     s.read_error(0x0FC)
     s.read_error(0x200)
     # Ring registers read back, base aligned to 128 bytes

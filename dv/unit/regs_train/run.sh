@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Register block test of the training variant: job barrier, backward descriptor check, BUILD1
+# Register block test of the training variant: job barrier, backward descriptor check, BUILD1,
+# cache registers and the invalidate before start, on a build with the cache and one without
 set -u
 cd "$(dirname "$0")/../../.."
 
@@ -17,17 +18,17 @@ mkdir -p "$CACHE"
 
 failed=0
 run() {
-  local seed=$1 plusargs=$2 log cmd
+  local seed=$1 plusargs=$2 defines=${3:-} log cmd
   log=$(mktemp)
   cmd=${SIM_CMD//\{files\}/dv/unit/regs_train/regs_train.f}
   cmd=${cmd//\{top\}/tb_regs_train}
-  cmd=${cmd//\{defines\}/}
+  cmd=${cmd//\{defines\}/$defines}
   cmd=${cmd//\{plusargs\}/$plusargs}
   cmd=${cmd//\{seed\}/$seed}
   cmd=${cmd//\{cache\}/$CACHE}
-  echo "regs_train: seed $seed $plusargs"
+  echo "regs_train: seed $seed $plusargs $defines"
   if timeout "$LIMIT" $cmd >"$log" 2>&1 && grep -q "^PASS" "$log"; then
-    grep -E "^[0-9]+ records|^PASS" "$log"
+    grep -E "^cache registers|^[0-9]+ records|^PASS" "$log"
   else
     grep -vE "^ +Time:" "$log" | tail -20
     echo "regs_train: seed $seed failed"
@@ -39,6 +40,7 @@ run() {
 run 1 "+jobs=58"
 run 2 "+jobs=58"
 run 3 "+jobs=58"
+run 4 "+jobs=40" "+define+TB_CFG=CfgTrainingSmallest"
 
 if [ "$failed" -eq 0 ]; then
   echo "PASS: regs_train unit tests"

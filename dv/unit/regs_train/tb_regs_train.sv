@@ -1,10 +1,15 @@
-// Register block testbench in the training variant: job barrier and backward descriptor checks
+// Register block testbench in the training variant: job barrier, backward descriptor checks and
+// cache registers
 
 module tb_regs_train;
 
   import cur_pkg::*;
 
+`ifdef TB_CFG
+  localparam cfg_t Cfg = `TB_CFG;
+`else
   localparam cfg_t Cfg = CfgTraining;
+`endif
   localparam int unsigned Jobs = Cfg.jobs;
   localparam int unsigned RingSize = 64;
   localparam int unsigned Watchdog = 500_000;
@@ -35,6 +40,9 @@ module tb_regs_train;
   logic                                 done_ready;
   done_t                                done;
   logic       [Rings-1:0]               irq;
+  cache_ctrl_t                          cache_ctrl;
+  cache_cmd_t                           cache_cmd;
+  cache_cnt_t [Cfg.ports-1:0]           cache_cnt;
 
   cur_regs #(
       .Cfg(Cfg)
@@ -62,7 +70,10 @@ module tb_regs_train;
       .done_valid_i     (done_valid),
       .done_ready_o     (done_ready),
       .done_i           (done),
-      .irq_o            (irq)
+      .irq_o            (irq),
+      .cache_ctrl_o     (cache_ctrl),
+      .cache_cmd_o      (cache_cmd),
+      .cache_cnt_i      (cache_cnt)
   );
 
   initial clk = 1'b0;
@@ -89,6 +100,8 @@ module tb_regs_train;
     apb_req = '0;
   endtask
 
+  logic slverr;
+
   task automatic apb_read(logic [11:0] addr, output logic [31:0] data);
     @(negedge clk);
     apb_req = '0;
@@ -98,9 +111,136 @@ module tb_regs_train;
     apb_req.penable = 1'b1;
     @(posedge clk);
     data = apb_rsp.prdata;
+    slverr = apb_rsp.pslverr;
     @(negedge clk);
     apb_req = '0;
   endtask
+
+  task automatic expect_read(logic [11:0] addr, logic [31:0] value, logic error = 1'b0);
+    logic [31:0] data;
+    apb_read(addr, data);
+    if (data != value || slverr != error) begin
+      $error("read %03h: %h error %0d, expected %h error %0d", addr, data, slverr, value, error);
+      errors++;
+    end
+  endtask
+
+  // Count cache command pulses
+  int     invalidates;
+  int     unpins;
+  int     clears;
+  longint invalidate_cycle;
+  int     invalidates_at_start;
+  longint done_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cache_cmd.invalidate) begin
+        invalidates++;
+        invalidate_cycle = cycle;
+      end
+      if (cache_cmd.unpin) unpins++;
+      if (cache_cmd.clear) clears++;
+    end
+  end
+
+  task automatic expect_pulses(string what, int invalidate, int unpin, int clear);
+    repeat (3) @(posedge clk);
+    if (invalidates != invalidate || unpins != unpin || clears != clear) begin
+      $error("%s: %0d invalidate, %0d unpin, %0d clear pulses, expected %0d, %0d, %0d", what,
+             invalidates, unpins, clears, invalidate, unpin, clear);
+      errors++;
+    end
+  endtask
+
+  // Check the cache registers and their outputs before any job runs
+  logic [11:0] gaps[] = '{12'h018, 12'h01C, 12'h028, 12'h02C, 12'h030, 12'h03C, 12'h0C0, 12'h0FC};
+
+  task automatic check_cache_regs();
+    logic [31:0] base_lo [PinWindows];
+    logic [31:0] base_hi [PinWindows];
+    logic [31:0] lines   [PinWindows];
+    $display("cache registers: %0d lines a port, %0d ports", Cfg.cache_lines, Cfg.ports);
+    expect_read(RegVersion, 32'h0001_0001);
+    expect_read(RegBuild2, 32'(Cfg.cache_lines));
+    expect_read(RegCacheCtrl, 0);
+
+    // Enable, then disable, which invalidates once
+    apb_write(RegCacheCtrl, 32'h1);
+    expect_read(RegCacheCtrl, 1);
+    if (!cache_ctrl.enable) begin
+      $error("cache enable output low after CACHE_CTRL write");
+      errors++;
+    end
+    apb_write(RegCacheCtrl, 32'h1);
+    expect_pulses("enable", 0, 0, 0);
+    apb_write(RegCacheCtrl, 32'h0);
+    expect_read(RegCacheCtrl, 0);
+    expect_pulses("disable", 1, 0, 0);
+    apb_write(RegCacheCtrl, 32'h0);
+    expect_pulses("disable again", 1, 0, 0);
+
+    // Commands pulse once each and read 0
+    apb_write(RegCacheCmd, 32'h7);
+    expect_pulses("all commands", 2, 1, 1);
+    apb_write(RegCacheCmd, 32'h2);
+    expect_pulses("unpin", 2, 2, 1);
+    apb_write(RegCacheCmd, 32'h4);
+    expect_pulses("clear", 2, 2, 2);
+    expect_read(RegCacheCmd, 0);
+
+    // Pin windows read back and drive the outputs
+    for (int w = 0; w < PinWindows; w++) begin
+      logic [11:0] window;
+      window = RegPinBase + RegPinStride * w;
+      expect_read(window + PinCtrl, 0);
+      base_lo[w] = $urandom;
+      base_hi[w] = $urandom;
+      lines[w]   = $urandom;
+      apb_write(window + PinBaseLo, base_lo[w]);
+      apb_write(window + PinBaseHi, base_hi[w]);
+      apb_write(window + PinLines, lines[w]);
+      apb_write(window + PinCtrl, (w % 2 == 0) ? 32'hFFFF_FFFF : 32'h0);
+    end
+    for (int w = 0; w < PinWindows; w++) begin
+      logic [11:0] window;
+      window = RegPinBase + RegPinStride * w;
+      expect_read(window + PinBaseLo, {base_lo[w][31:6], 6'b0});
+      expect_read(window + PinBaseHi, base_hi[w]);
+      expect_read(window + PinLines, lines[w]);
+      expect_read(window + PinCtrl, (w % 2 == 0) ? 1 : 0);
+      if (cache_ctrl.pin[w].base != {base_hi[w], base_lo[w][31:6]} ||
+          cache_ctrl.pin[w].lines != lines[w] || cache_ctrl.pin[w].enable != (w % 2 == 0)) begin
+        $error("pin window %0d output differs from its registers", w);
+        errors++;
+      end
+    end
+    expect_pulses("pin windows", 2, 2, 2);
+
+    // Counters of every port, 0 for ports and caches the build lacks
+    for (int p = 0; p < MaxPorts; p++) begin
+      logic [31:0] lookups;
+      logic [31:0] hits;
+      logic [31:0] overflows;
+      lookups   = $urandom;
+      hits      = $urandom;
+      overflows = $urandom;
+      if (p < Cfg.ports) cache_cnt[p] = '{lookups: lookups, hits: hits, pin_overflows: overflows};
+      if (p >= Cfg.ports || Cfg.cache_lines == 0) begin
+        lookups   = 0;
+        hits      = 0;
+        overflows = 0;
+      end
+      expect_read(RegCacheCntBase + RegCacheCntStride * p + CacheCntLookups, lookups);
+      expect_read(RegCacheCntBase + RegCacheCntStride * p + CacheCntHits, hits);
+      expect_read(RegCacheCntBase + RegCacheCntStride * p + CacheCntOverflows, overflows);
+      expect_read(RegCacheCntBase + RegCacheCntStride * p + 12, 0, 1'b1);
+    end
+
+    // Gaps of the global page are unmapped
+    foreach (gaps[k]) expect_read(gaps[k], 0, 1'b1);
+  endtask
+
 
   // Build a valid forward or backward descriptor, some backward ones with a bad state base
   function automatic desc_t make_desc(int n, output status_e status);
@@ -117,6 +257,8 @@ module tb_regs_train;
     d.adagrad = $urandom_range(1, 0);
     d.state_base = {$urandom, $urandom};
     d.state_base[1:0] = ($urandom_range(2, 0) == 0) ? 2'($urandom_range(3, 1)) : 2'b00;
+    d.cache_invalidate = $urandom_range(3, 0) == 0;
+    d.cache_no_alloc = $urandom_range(1, 0);
     status = (d.op == OpBackward && d.adagrad && d.state_base[1:0] != 2'b00) ?
         StatusDescError : StatusOk;
     return d;
@@ -161,6 +303,7 @@ module tb_regs_train;
   bit     backward_run;
   int     overlap;
   int     starts;
+  int     invalidate_jobs;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -174,6 +317,29 @@ module tb_regs_train;
       foreach (running[k]) begin
         if (job_table[running[k]].desc.op == OpBackward) begin
           $error("[%0d] job started while a backward job runs", cycle);
+          errors++;
+        end
+      end
+      // Invalidate once for a job that asks, after every earlier job, and never for another
+      if (job_table[job_start].desc.cache_invalidate) begin
+        if (running.size() != 0 || invalidates - invalidates_at_start != 1
+            || invalidate_cycle <= done_cycle) begin
+          $error("[%0d] invalidating job started with %0d running, %0d pulses since the last start",
+                 cycle, running.size(), invalidates - invalidates_at_start);
+          errors++;
+        end
+        invalidate_jobs++;
+      end else if (invalidates != invalidates_at_start) begin
+        $error("[%0d] cache invalidated for a job without the bit", cycle);
+        errors++;
+      end
+      invalidates_at_start = invalidates;
+      begin
+        int n;
+        n = int'(job_table[job_start].desc.offsets_addr / 64'h1000) - 1;
+        if (job_table[job_start].desc.cache_no_alloc != descs[n].cache_no_alloc ||
+            job_table[job_start].desc.cache_invalidate != descs[n].cache_invalidate) begin
+          $error("[%0d] job table drops the cache bits of descriptor %0d", cycle, n);
           errors++;
         end
       end
@@ -196,6 +362,7 @@ module tb_regs_train;
         done.status = StatusOk;
         done.bags = d.bag_count;
         done_valid = 1'b1;
+        done_cycle = cycle;
         void'(running.pop_front());
         void'(finish.pop_front());
       end
@@ -251,6 +418,13 @@ module tb_regs_train;
     serve_beat = -1;
     overlap = 0;
     starts = 0;
+    invalidate_jobs = 0;
+    invalidates = 0;
+    unpins = 0;
+    clears = 0;
+    invalidate_cycle = -1;
+    done_cycle = -1;
+    cache_cnt = '0;
     backward_jobs = 0;
     bad_base = 0;
     descs = new[job_count];
@@ -283,6 +457,9 @@ module tb_regs_train;
       errors++;
     end
 
+    check_cache_regs();
+    invalidates_at_start = invalidates;
+
     // Set up ring 0 and submit every descriptor
     apb_write(RegRingBase + RingDescBaseLo, DescBase[31:0]);
     apb_write(RegRingBase + RingDescBaseHi, DescBase[63:32]);
@@ -298,7 +475,12 @@ module tb_regs_train;
       $error("watchdog: %0d of %0d records written", records, job_count);
       errors++;
     end
-    $display("%0d records, %0d jobs started, at most %0d running at once", records, starts, overlap);
+    $display("%0d records, %0d jobs started, %0d after an invalidate, at most %0d running at once",
+             records, starts, invalidate_jobs, overlap);
+    if (invalidate_jobs == 0) begin
+      $error("no job asked for an invalidate before its start");
+      errors++;
+    end
     if (overlap < 2) begin
       $error("forward jobs never ran side by side");
       errors++;
