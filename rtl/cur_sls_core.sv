@@ -245,25 +245,29 @@ module cur_sls_core #(
   );
 
   // Gather and reorder, one pair per port
-  logic  [P-1:0]               rd_valid;
-  logic  [P-1:0]               rd_ready;
-  rd_t   [P-1:0]               rd;
+  logic      [P-1:0]               rd_valid;
+  logic      [P-1:0]               rd_ready;
+  rd_t       [P-1:0]               rd;
   // Ports past the last whole group of reducers leave their beats unread
   /* verilator lint_off UNUSEDSIGNAL */
-  logic  [P-1:0][       R-1:0] port_beat_valid;
-  logic  [P-1:0][       R-1:0] port_beat_ready;
-  beat_t [P-1:0]               port_beat;
-  logic  [P-1:0][RowDataW-1:0] port_beat_data;
+  logic      [P-1:0][       R-1:0] port_beat_valid;
+  logic      [P-1:0][       R-1:0] port_beat_ready;
+  beat_t     [P-1:0]               port_beat;
+  logic      [P-1:0][RowDataW-1:0] port_beat_data;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic  [P-1:0]               rob_rd_valid;
-  logic  [P-1:0]               rob_rd_ready;
-  rd_t   [P-1:0]               rob_rd;
-  logic                        upd_rd_valid;
+  logic      [P-1:0]               rob_rd_valid;
+  logic      [P-1:0]               rob_rd_ready;
+  rd_t       [P-1:0]               rob_rd;
+  logic                            upd_rd_valid;
   // Port 0 alone serves the update unit
   /* verilator lint_off UNUSEDSIGNAL */
-  logic  [P-1:0]               rob_upd_beat_valid;
+  logic      [P-1:0]               rob_upd_beat_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic  [P-1:0]               rob_upd_beat_ready;
+  logic      [P-1:0]               rob_upd_beat_ready;
+  // The side bits have no reader until the caches are placed
+  /* verilator lint_off UNUSEDSIGNAL */
+  cache_ar_t [P-1:0]               rob_ar_side;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar p = 0; p < P; p++) begin : g_port
     cur_gather #(
@@ -312,6 +316,7 @@ module cur_sls_core #(
         .rd_ready_o      (rob_rd_ready[p]),
         .rd_i            (rob_rd[p]),
         .axi_req_o       (row_axi_req_o[p]),
+        .ar_side_o       (rob_ar_side[p]),
         .axi_rsp_i       (row_axi_rsp_i[p]),
         .beat_valid_o    (port_beat_valid[p]),
         .beat_ready_i    (port_beat_ready[p]),

@@ -6,23 +6,24 @@ module cur_rob #(
     parameter type           axi_req_t = cur_pkg::row_axi_req_t,
     parameter type           axi_rsp_t = cur_pkg::row_axi_rsp_t
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
     // Only the row format and dimension of a job are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cur_pkg::job_t  [         Cfg.jobs-1:0] job_table_i,
+    input  cur_pkg::job_t      [         Cfg.jobs-1:0] job_table_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                   rd_valid_i,
-    output logic                                   rd_ready_o,
-    input  cur_pkg::rd_t                           rd_i,
-    output axi_req_t                               axi_req_o,
-    input  axi_rsp_t                               axi_rsp_i,
-    output logic           [     Cfg.reducers-1:0] beat_valid_o,
-    input  logic           [     Cfg.reducers-1:0] beat_ready_i,
-    output cur_pkg::beat_t                         beat_o,
-    output logic           [cur_pkg::RowDataW-1:0] beat_data_o,
-    output logic                                   upd_beat_valid_o,
-    input  logic                                   upd_beat_ready_i
+    input  logic                                       rd_valid_i,
+    output logic                                       rd_ready_o,
+    input  cur_pkg::rd_t                               rd_i,
+    output axi_req_t                                   axi_req_o,
+    output cur_pkg::cache_ar_t                         ar_side_o,
+    input  axi_rsp_t                                   axi_rsp_i,
+    output logic               [     Cfg.reducers-1:0] beat_valid_o,
+    input  logic               [     Cfg.reducers-1:0] beat_ready_i,
+    output cur_pkg::beat_t                             beat_o,
+    output logic               [cur_pkg::RowDataW-1:0] beat_data_o,
+    output logic                                       upd_beat_valid_o,
+    input  logic                                       upd_beat_ready_i
 );
 
   import cur_pkg::*;
@@ -75,6 +76,12 @@ module cur_rob #(
     beat_t               beat;
     logic [RowDataW-1:0] data;
   } out_t;
+
+  // AR with the cache's side bits
+  typedef struct packed {
+    row_ar_t   ar;
+    cache_ar_t side;
+  } ar_entry_t;
 
   localparam int unsigned MetaW = $bits(meta_t);
 
@@ -191,27 +198,30 @@ module cur_rob #(
       .rdata_o     (meta_rdata)
   );
 
-  // Issue the read
-  row_ar_t ar_in;
-  row_ar_t ar_out;
-  logic    ar_valid;
-  logic    ar_push;
+  // Issue the read. Gradient reads of the update unit skip the cache, and a no-allocate job
+  // still looks its lines up.
+  ar_entry_t ar_in;
+  ar_entry_t ar_out;
+  logic      ar_valid;
+  logic      ar_push;
 
   always_comb begin
-    ar_in       = '0;
-    ar_in.id    = RowIdW'(alloc_ptr_q);
-    ar_in.addr  = rd_i.addr;
-    ar_in.len   = {2'b00, rd_i.len[BurstW-1:0]};
-    ar_in.size  = AxiSize64;
-    ar_in.burst = AxiBurstIncr;
-    ar_in.cache = AxiCacheNormal;
-    ar_in.prot  = '0;
+    ar_in             = '0;
+    ar_in.ar.id       = RowIdW'(alloc_ptr_q);
+    ar_in.ar.addr     = rd_i.addr;
+    ar_in.ar.len      = {2'b00, rd_i.len[BurstW-1:0]};
+    ar_in.ar.size     = AxiSize64;
+    ar_in.ar.burst    = AxiBurstIncr;
+    ar_in.ar.cache    = AxiCacheNormal;
+    ar_in.ar.prot     = '0;
+    ar_in.side.lookup = !(is_upd && (rd_i.slot == UpdRdGrad));
+    ar_in.side.alloc  = ar_in.side.lookup && !rd_desc.cache_no_alloc;
   end
 
   assign ar_push = accept && is_row;
 
   cur_fifo #(
-      .data_t(row_ar_t),
+      .data_t(ar_entry_t),
       .Depth (2)
   ) u_ar_fifo (
       .clk_i      (clk_i),
@@ -231,10 +241,12 @@ module cur_rob #(
   // Accept every R beat outside reset
   always_comb begin
     axi_req_o          = '0;
-    axi_req_o.ar       = ar_out;
+    axi_req_o.ar       = ar_out.ar;
     axi_req_o.ar_valid = ar_valid;
     axi_req_o.r_ready  = rst_ni;
   end
+
+  assign ar_side_o = ar_out.side;
 
   // Register the R beat
   logic                r0_valid_q;
@@ -603,6 +615,20 @@ module cur_rob #(
       axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_o.ar_valid && $stable(
       axi_req_o.ar
   ));
+
+  a_ar_side_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> $stable(
+      ar_side_o
+  ));
+
+  a_ar_side_alloc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_o.ar_valid && ar_side_o.alloc |-> ar_side_o.lookup);
+
+  a_ar_grad_no_lookup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ar_push && rd_i.upd && (rd_i.slot == UpdRdGrad) |-> !ar_in.side.lookup);
 
   a_ar_id_unique :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_push |-> !outstanding_q[alloc_ptr_q]);

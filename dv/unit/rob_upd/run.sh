@@ -27,7 +27,7 @@ run() {
   cmd=${cmd//\{cache\}/$CACHE}
   echo "rob_upd: seed $seed $plusargs"
   if timeout "$LIMIT" $cmd >"$log" 2>&1 && grep -q "^PASS" "$log"; then
-    grep -E "^delivered|^PASS" "$log"
+    grep -E "^delivered|^side bits|^PASS" "$log"
   else
     grep -vE "^ +Time:" "$log" | tail -20
     echo "rob_upd: seed $seed failed"

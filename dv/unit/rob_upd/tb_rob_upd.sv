@@ -1,4 +1,4 @@
-// Reorder buffer testbench for update reads on port 0
+// Reorder buffer testbench for update reads on port 0 and the cache's side bits
 
 module tb_rob_upd;
 
@@ -9,6 +9,7 @@ module tb_rob_upd;
   localparam int unsigned Watchdog = 1_000_000;
   localparam int unsigned JobInt8 = 0;
   localparam int unsigned JobFp32 = 1;
+  localparam int unsigned JobFp32NoAlloc = 2;
 
   // One expected beat, in the order of the reads
   typedef struct {
@@ -34,6 +35,7 @@ module tb_rob_upd;
   logic                           rd_ready;
   rd_t                            rd;
   row_axi_req_t                   axi_req;
+  cache_ar_t                      ar_side;
   row_axi_rsp_t                   axi_rsp;
   logic         [       R-1:0]    beat_valid;
   logic         [       R-1:0]    beat_ready;
@@ -53,6 +55,7 @@ module tb_rob_upd;
       .rd_ready_o      (rd_ready),
       .rd_i            (rd),
       .axi_req_o       (axi_req),
+      .ar_side_o       (ar_side),
       .axi_rsp_i       (axi_rsp),
       .beat_valid_o    (beat_valid),
       .beat_ready_i    (beat_ready),
@@ -101,7 +104,7 @@ module tb_rob_upd;
     r.reducer = r.upd ? '0 : RedW'(4 * $urandom_range(1, 0));
     r.slot = r.upd ? SlotW'($urandom_range(2, 0)) : SlotW'($urandom);
     r.win = WinW'($urandom);
-    r.job = JobW'(r.upd ? JobInt8 : JobFp32);
+    r.job = JobW'(r.upd ? JobInt8 : ($urandom_range(1, 0) ? JobFp32 : JobFp32NoAlloc));
     r.bag = $urandom;
     r.pos = InChunkW'($urandom);
     r.status = (r.kind == RdErr) ? StatusOutOfRange : StatusOk;
@@ -182,6 +185,7 @@ module tb_rob_upd;
   // Queue the beats of each burst as the port takes it
   int ar_read [int];
   int row_reads;
+  int side_seen [3];
 
   always @(posedge clk) begin
     if (rst_n && axi_req.ar_valid && axi_rsp.ar_ready) begin
@@ -199,6 +203,17 @@ module tb_rob_upd;
                axi_req.ar.addr, axi_req.ar.len);
         errors++;
       end else begin
+        cache_ar_t side;
+
+        // Gradient reads skip the cache, and a no-allocate job looks up without allocating
+        side.lookup = !(read_of[read].upd && read_of[read].slot == UpdRdGrad);
+        side.alloc  = side.lookup && !job_table[read_of[read].job].desc.cache_no_alloc;
+        if (ar_side !== side) begin
+          $error("[%0d] burst at %h: side bits lookup %0d alloc %0d, expected %0d %0d", cycle,
+                 axi_req.ar.addr, ar_side.lookup, ar_side.alloc, side.lookup, side.alloc);
+          errors++;
+        end
+        side_seen[side.lookup ? (side.alloc ? 2 : 1) : 0]++;
         for (int k = 0; k <= axi_req.ar.len; k++) begin
           pending_t p;
           p.id = axi_req.ar.id;
@@ -284,6 +299,9 @@ module tb_rob_upd;
     job_table[JobInt8].desc.dim = DimW'(200);
     job_table[JobFp32].desc.row_fmt = RowFp32;
     job_table[JobFp32].desc.dim = DimW'(64);
+    job_table[JobFp32NoAlloc].desc.row_fmt = RowFp32;
+    job_table[JobFp32NoAlloc].desc.dim = DimW'(64);
+    job_table[JobFp32NoAlloc].desc.cache_no_alloc = 1'b1;
     rd_valid = 1'b0;
     rd_taken = 1'b0;
     rd = '0;
@@ -304,6 +322,12 @@ module tb_rob_upd;
     $display("delivered %0d update beats and %0d reducer beats", upd_beats, reducer_beats);
     if (upd_beats == 0 || reducer_beats == 0) begin
       $error("a beat kind was never delivered");
+      errors++;
+    end
+    $display("side bits: %0d without lookup, %0d no-allocate, %0d allocating bursts",
+             side_seen[0], side_seen[1], side_seen[2]);
+    if (side_seen[0] == 0 || side_seen[1] == 0 || side_seen[2] == 0) begin
+      $error("a side bit case was never issued");
       errors++;
     end
     if (errors == 0) $display("PASS: rob_upd unit test");
