@@ -41,7 +41,11 @@ module cur_sls_core #(
     output logic            [cur_pkg::RowDataW-1:0] upd_beat_data_o,
     input  logic                                    upd_done_valid_i,
     output logic                                    upd_done_ready_o,
-    input  cur_pkg::done_t                          upd_done_i
+    input  cur_pkg::done_t                          upd_done_i,
+    // The snoop has no reader until the caches are placed
+    input  logic            [        Cfg.ports-1:0] snoop_valid_i,
+    output logic            [        Cfg.ports-1:0] snoop_ready_o,
+    input  cur_pkg::snoop_t                         snoop_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -490,6 +494,8 @@ module cur_sls_core #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) !rob_upd_beat_valid[0]);
 `endif
   end
+
+  assign snoop_ready_o = '1;
 
 `ifndef SYNTHESIS
   a_rd_merge_onehot :

@@ -86,7 +86,10 @@ module cur_sls_infer #(
       .upd_beat_data_o (),
       .upd_done_valid_i(1'b0),
       .upd_done_ready_o(),
-      .upd_done_i      ('0)
+      .upd_done_i      ('0),
+      .snoop_valid_i   ('0),
+      .snoop_ready_o   (),
+      .snoop_i         ('0)
       /* verilator lint_on PINCONNECTEMPTY */
   );
 

@@ -36,28 +36,31 @@ module cur_sls_train #(
   );
 
   // Shared units
-  job_t   [Cfg.jobs-1:0] job_table;
-  logic   [Cfg.jobs-1:0] abort;
-  logic                  obeat_valid;
-  logic                  obeat_ready;
-  obeat_t                obeat;
-  logic   [RowDataW-1:0] obeat_data;
-  logic                  done_valid;
-  logic                  done_ready;
-  done_t                 done;
-  logic                  bwd_valid;
-  logic                  bwd_ready;
-  bwd_t                  bwd;
-  logic                  upd_rd_valid;
-  logic                  upd_rd_ready;
-  rd_t                   upd_rd;
-  logic                  upd_beat_valid;
-  logic                  upd_beat_ready;
-  beat_t                 upd_beat;
-  logic   [RowDataW-1:0] upd_beat_data;
-  logic                  upd_done_valid;
-  logic                  upd_done_ready;
-  done_t                 upd_done;
+  job_t   [ Cfg.jobs-1:0] job_table;
+  logic   [ Cfg.jobs-1:0] abort;
+  logic                   obeat_valid;
+  logic                   obeat_ready;
+  obeat_t                 obeat;
+  logic   [ RowDataW-1:0] obeat_data;
+  logic                   done_valid;
+  logic                   done_ready;
+  done_t                  done;
+  logic                   bwd_valid;
+  logic                   bwd_ready;
+  bwd_t                   bwd;
+  logic                   upd_rd_valid;
+  logic                   upd_rd_ready;
+  rd_t                    upd_rd;
+  logic                   upd_beat_valid;
+  logic                   upd_beat_ready;
+  beat_t                  upd_beat;
+  logic   [ RowDataW-1:0] upd_beat_data;
+  logic                   upd_done_valid;
+  logic                   upd_done_ready;
+  done_t                  upd_done;
+  logic   [Cfg.ports-1:0] snoop_valid;
+  logic   [Cfg.ports-1:0] snoop_ready;
+  snoop_t                 snoop;
 
   cur_sls_core #(
       .Cfg      (Cfg),
@@ -98,7 +101,10 @@ module cur_sls_train #(
       .upd_beat_data_o (upd_beat_data),
       .upd_done_valid_i(upd_done_valid),
       .upd_done_ready_o(upd_done_ready),
-      .upd_done_i      (upd_done)
+      .upd_done_i      (upd_done),
+      .snoop_valid_i   (snoop_valid),
+      .snoop_ready_o   (snoop_ready),
+      .snoop_i         (snoop)
   );
 
   // Write port for pooled rows and updates
@@ -135,7 +141,10 @@ module cur_sls_train #(
       .wr_axi_rsp_i     (wr_axi_rsp_i),
       .done_valid_o     (done_valid),
       .done_ready_i     (done_ready),
-      .done_o           (done)
+      .done_o           (done),
+      .snoop_valid_o    (snoop_valid),
+      .snoop_ready_i    (snoop_ready),
+      .snoop_o          (snoop)
   );
 
   // Backward pass

@@ -24,7 +24,10 @@ module cur_out_axi #(
     input  wr_rsp_t                                 wr_axi_rsp_i,
     output logic                                    done_valid_o,
     input  logic                                    done_ready_i,
-    output cur_pkg::done_t                          done_o
+    output cur_pkg::done_t                          done_o,
+    output logic            [        Cfg.ports-1:0] snoop_valid_o,
+    input  logic            [        Cfg.ports-1:0] snoop_ready_i,
+    output cur_pkg::snoop_t                         snoop_o
 );
 
   import cur_pkg::*;
@@ -166,7 +169,10 @@ module cur_out_axi #(
       .cpl_job_o       (cpl_job),
       .cpl_bag_o       (cpl_bag),
       .cpl_tag_o       (cpl_tag),
-      .cpl_err_o       (cpl_err)
+      .cpl_err_o       (cpl_err),
+      .snoop_valid_o   (snoop_valid_o),
+      .snoop_ready_i   (snoop_ready_i),
+      .snoop_o         (snoop_o)
   );
 
   assign upd_wresp_valid_o = cpl_valid && cpl_upd;

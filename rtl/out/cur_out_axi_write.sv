@@ -31,7 +31,13 @@ module cur_out_axi_write #(
     output logic            [  cur_pkg::JobW-1:0] cpl_job_o,
     output logic            [  cur_pkg::BagW-1:0] cpl_bag_o,
     output logic            [cur_pkg::WrTagW-1:0] cpl_tag_o,
-    output logic                                  cpl_err_o
+    output logic                                  cpl_err_o,
+    output logic            [      Cfg.ports-1:0] snoop_valid_o,
+    // A build without the cache has nothing to acknowledge
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic            [      Cfg.ports-1:0] snoop_ready_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output cur_pkg::snoop_t                       snoop_o
 );
 
   import cur_pkg::*;
@@ -340,7 +346,148 @@ module cur_out_axi_write #(
     end
   end
 
-  // BREADY is high outside reset
+  // Responses passed on to the slots, after the caches have snooped their bursts
+  logic               b_ready;
+  logic               resp_valid;
+  logic [IdSlotW-1:0] resp_slot;
+  logic               resp_err;
+
+  if (Cfg.cache_lines == 0) begin : g_no_snoop
+    assign b_ready       = rst_ni;
+    assign resp_valid    = wr_axi_rsp_i.b_valid;
+    assign resp_slot     = wr_axi_rsp_i.b.id[WrIdW-1:1];
+    assign resp_err      = wr_axi_rsp_i.b.resp inside {AxiRespSlverr, AxiRespDecerr};
+    assign snoop_valid_o = '0;
+    assign snoop_o       = '0;
+  end else begin : g_snoop
+    localparam int unsigned Ports = Cfg.ports;
+    localparam int unsigned BurstLenW = PageLineW;
+
+    typedef struct packed {
+      logic [AddrW-1:6]     line;
+      logic [BurstLenW-1:0] len;
+    } burst_t;
+
+    // Record each burst's lines by its ID as the AW is queued
+    logic   b_take;
+    burst_t burst_in;
+    burst_t burst_out;
+
+    assign b_take   = wr_axi_rsp_i.b_valid && b_ready;
+    assign burst_in = '{line: aw_in.addr[AddrW-1:6], len: aw_in.len[BurstLenW-1:0]};
+
+    cur_ram_1r1w #(
+        .Words(2 * IdSlots),
+        .Width($bits(burst_t))
+    ) u_bursts (
+        .clk_i       (clk_i),
+        .write_i     (aw_push),
+        .write_addr_i(aw_in.id),
+        .wdata_i     (burst_in),
+        .read_i      (b_take),
+        .read_addr_i (wr_axi_rsp_i.b.id),
+        .rdata_o     (burst_out)
+    );
+
+    // Hold one response while its burst is read back. The RAM keeps its read data until the
+    // next read, which waits for this stage to empty.
+    logic               held_valid_q;
+    logic [IdSlotW-1:0] held_slot_q;
+    logic               held_err_q;
+    logic               held_move;
+
+    assign b_ready = rst_ni && !held_valid_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_valid_q <= 1'b0;
+      end else if (b_take) begin
+        held_valid_q <= 1'b1;
+      end else if (held_move) begin
+        held_valid_q <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (b_take) begin
+        held_slot_q <= wr_axi_rsp_i.b.id[WrIdW-1:1];
+        held_err_q  <= wr_axi_rsp_i.b.resp inside {AxiRespSlverr, AxiRespDecerr};
+      end
+    end
+
+    // Present the burst to every cache and note each acknowledge
+    logic                 snoop_valid_q;
+    snoop_t               snoop_q;
+    logic   [IdSlotW-1:0] snoop_slot_q;
+    logic                 snoop_err_q;
+    logic   [  Ports-1:0] acked_q;
+    logic                 snoop_done;
+
+    assign snoop_done = snoop_valid_q && ((acked_q | snoop_ready_i) == '1);
+    assign held_move  = held_valid_q && (!snoop_valid_q || snoop_done);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        snoop_valid_q <= 1'b0;
+        acked_q       <= '0;
+      end else begin
+        if (held_move) begin
+          snoop_valid_q <= 1'b1;
+        end else if (snoop_done) begin
+          snoop_valid_q <= 1'b0;
+        end
+        if (held_move || snoop_done) begin
+          acked_q <= '0;
+        end else begin
+          acked_q <= acked_q | (snoop_valid_o & snoop_ready_i);
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (held_move) begin
+        snoop_q      <= '{line: burst_out.line, len: 8'(burst_out.len)};
+        snoop_slot_q <= held_slot_q;
+        snoop_err_q  <= held_err_q;
+      end
+    end
+
+    assign snoop_valid_o = {Ports{snoop_valid_q}} & ~acked_q;
+    assign snoop_o       = snoop_q;
+
+    // Pass the response on in the cycle the last cache acknowledges
+    assign resp_valid    = snoop_done;
+    assign resp_slot     = snoop_slot_q;
+    assign resp_err      = snoop_err_q;
+
+`ifndef SYNTHESIS
+    // Check the join: a response goes on only after every cache has acknowledged its burst
+    for (genvar p = 0; p < Ports; p++) begin : g_port_checks
+      a_resp_after_ack :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          resp_valid |-> acked_q[p] || (snoop_valid_o[p] && snoop_ready_i[p]));
+      a_snoop_stable :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          snoop_valid_o[p] && !snoop_ready_i[p] |=> snoop_valid_o[p] && $stable(
+          snoop_o
+      ));
+      a_ack_once :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          snoop_valid_o[p] && snoop_ready_i[p] && !snoop_done |=> !snoop_valid_o[p]);
+    end
+
+    a_resp_only_snooped :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) resp_valid |-> snoop_valid_q);
+    a_snoop_burst :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        snoop_valid_q |-> snoop_q.len <= 8'd63 && snoop_q.line[11:6] + snoop_q.len[5:0]
+        >= snoop_q.line[11:6]);
+    a_bready_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wr_axi_req_o.b_ready |-> !held_valid_q);
+`endif
+  end
+
+  // BREADY is high outside reset unless a response waits for the snoop
   always_comb begin
     wr_axi_req_o          = '0;
     wr_axi_req_o.aw       = aw_out;
@@ -349,7 +496,7 @@ module cur_out_axi_write #(
     wr_axi_req_o.w.strb   = w_strb_q;
     wr_axi_req_o.w.last   = w_last_q;
     wr_axi_req_o.w_valid  = w_valid_q;
-    wr_axi_req_o.b_ready  = rst_ni;
+    wr_axi_req_o.b_ready  = b_ready;
   end
 
   // Count the responses of each slot, and free it after the last one
@@ -377,7 +524,7 @@ module cur_out_axi_write #(
       err_q       <= '0;
       cpl_valid_q <= 1'b0;
     end else begin
-      b_valid_q   <= wr_axi_rsp_i.b_valid;
+      b_valid_q   <= resp_valid;
       cpl_valid_q <= b_final;
       if (b_valid_q) begin
         pending_q[b_slot] <= pending_q[b_slot] - 1'b1;
@@ -391,9 +538,9 @@ module cur_out_axi_write #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (wr_axi_rsp_i.b_valid) begin
-      b_slot_q <= wr_axi_rsp_i.b.id[WrIdW-1:1];
-      b_err_q  <= wr_axi_rsp_i.b.resp inside {AxiRespSlverr, AxiRespDecerr};
+    if (resp_valid) begin
+      b_slot_q <= resp_slot;
+      b_err_q  <= resp_err;
     end
     if (b_final) begin
       cpl_err_q <= err_q[b_slot] || b_err_q;

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Write port unit test: random rows and update writes, then the W channel rate
+# Write port unit test: random rows and update writes with snoop acknowledges, then the W
+# channel rate
 set -u
 cd "$(dirname "$0")/../../.."
 
@@ -16,15 +17,16 @@ LIMIT=${CUR_WALL_LIMIT:-1800}
 mkdir -p "$CACHE"
 
 failed=0
-for seed in 1 2 3; do
+run() {
+  local seed=$1 defines=${2:-} log cmd
   log=$(mktemp)
   cmd=${SIM_CMD//\{files\}/dv/unit/out_axi/out_axi.f}
   cmd=${cmd//\{top\}/tb_out_axi}
-  cmd=${cmd//\{defines\}/}
+  cmd=${cmd//\{defines\}/$defines}
   cmd=${cmd//\{plusargs\}/+rounds=40}
   cmd=${cmd//\{seed\}/$seed}
   cmd=${cmd//\{cache\}/$CACHE}
-  echo "out_axi: seed $seed"
+  echo "out_axi: seed $seed $defines"
   if timeout "$LIMIT" $cmd >"$log" 2>&1 && grep -q "^PASS" "$log"; then
     grep -E "^random|^rate|^PASS" "$log"
   else
@@ -33,7 +35,14 @@ for seed in 1 2 3; do
     failed=1
   fi
   rm -f "$log"
-done
+}
+
+# Four caches acknowledging at random, one cache, and a build without the cache
+run 1
+run 2
+run 3
+run 4 "+define+TB_CFG=CfgTrainingReduced"
+run 5 "+define+TB_CFG=CfgTrainingSmallest"
 
 if [ "$failed" -eq 0 ]; then
   echo "PASS: write port unit tests"

@@ -1,10 +1,16 @@
-// Write port unit testbench
+// Write port unit testbench with a model of the caches' snoop acknowledge
 
 module tb_out_axi;
 
   import cur_pkg::*;
 
+`ifdef TB_CFG
+  localparam cfg_t Cfg = `TB_CFG;
+`else
   localparam cfg_t Cfg = CfgTraining;
+`endif
+  localparam int unsigned Ports = Cfg.ports;
+  localparam bit Snoop = Cfg.cache_lines != 0;
   localparam int unsigned Jobs = Cfg.jobs;
   localparam longint unsigned UpdBase = 64'h0000_0040_0000_0000;
   localparam longint unsigned FwdBase = 64'h0000_0001_0000_0000;
@@ -29,6 +35,9 @@ module tb_out_axi;
   logic                       done_valid;
   logic                       done_ready;
   done_t                      done;
+  logic        [   Ports-1:0] snoop_valid;
+  logic        [   Ports-1:0] snoop_ready;
+  snoop_t                     snoop;
 
   always #5 clk = ~clk;
 
@@ -54,7 +63,10 @@ module tb_out_axi;
       .wr_axi_rsp_i     (wr_rsp),
       .done_valid_o     (done_valid),
       .done_ready_i     (done_ready),
-      .done_o           (done)
+      .done_o           (done),
+      .snoop_valid_o    (snoop_valid),
+      .snoop_ready_i    (snoop_ready),
+      .snoop_o          (snoop)
   );
 
   // Expected and written memory bytes
@@ -122,7 +134,36 @@ module tb_out_axi;
     cycle <= cycle + 1;
   end
 
-  // Drive the ready signals and B responses
+  // Bursts answered by the memory and not yet snooped by every cache, in response order
+  typedef struct {
+    logic [WrIdW-1:0] id;
+    longint unsigned  addr;
+    int               beats;
+    int               job;
+    int               tag;
+  } answered_t;
+
+  answered_t answered[$];
+  longint unsigned burst_addr[256];
+  int burst_beats[256];
+  int upd_unsnooped[1024];
+  int snoops = 0;
+
+  function automatic int tag_of(longint unsigned addr);
+    return int'((addr - UpdBase) >> 13);
+  endfunction
+
+  // Close a burst once every cache has snooped it
+  function automatic void burst_snooped(answered_t burst);
+    if (burst.job >= 0) bursts_open[burst.job]--;
+    else begin
+      upd_bursts_open--;
+      upd_unsnooped[burst.tag]--;
+    end
+    snoops++;
+  endfunction
+
+  // Drive the ready signals and B responses; a response stays until BREADY takes it
   always @(posedge clk) begin
     if (!rst_n) begin
       wr_rsp <= '0;
@@ -130,28 +171,97 @@ module tb_out_axi;
       int pick;
       wr_rsp.aw_ready <= quiet ? 1'b0 : ($urandom_range(99) < aw_ready_pct);
       wr_rsp.w_ready  <= quiet ? 1'b0 : ($urandom_range(99) < w_ready_pct);
-      wr_rsp.b_valid  <= 1'b0;
-      pick = -1;
-      for (int k = 0; k < 8 && pick < 0; k++) begin
-        int id;
-        id = $urandom_range(255);
-        if (id_busy[id] && b_due[id] != 0 && b_due[id] <= cycle) pick = id;
+      if (wr_rsp.b_valid && wr_req.b_ready) begin
+        answered_t burst;
+        burst.id    = wr_rsp.b.id;
+        burst.addr  = burst_addr[wr_rsp.b.id];
+        burst.beats = burst_beats[wr_rsp.b.id];
+        burst.job   = b_job[wr_rsp.b.id];
+        burst.tag   = (burst.job < 0) ? tag_of(burst.addr) : -1;
+        id_busy[wr_rsp.b.id] = 1'b0;
+        if (Snoop) answered.push_back(burst);
+        else burst_snooped(burst);
       end
-      if (pick >= 0) begin
-        int job;
-        bit error;
-        job = b_job[pick];
-        error = job >= 0 && (burst_bag[pick] == active[job].fail_first ||
-                             burst_bag[pick] == active[job].fail_second);
-        if (error && (failed_min[job] < 0 || burst_bag[pick] < failed_min[job]))
-          failed_min[job] = burst_bag[pick];
-        wr_rsp.b_valid <= 1'b1;
-        wr_rsp.b.id    <= WrIdW'(pick);
-        wr_rsp.b.resp  <= error ? AxiRespSlverr : AxiRespOkay;
-        id_busy[pick] = 1'b0;
-        b_due[pick]   = 0;
-        if (b_job[pick] >= 0) bursts_open[b_job[pick]]--;
-        else upd_bursts_open--;
+      if (!wr_rsp.b_valid || wr_req.b_ready) begin
+        wr_rsp.b_valid <= 1'b0;
+        pick = -1;
+        for (int k = 0; k < 8 && pick < 0; k++) begin
+          int id;
+          id = $urandom_range(255);
+          if (id_busy[id] && b_due[id] != 0 && b_due[id] <= cycle) pick = id;
+        end
+        if (pick >= 0) begin
+          int job;
+          bit error;
+          job = b_job[pick];
+          error = job >= 0 && (burst_bag[pick] == active[job].fail_first ||
+                               burst_bag[pick] == active[job].fail_second);
+          if (error && (failed_min[job] < 0 || burst_bag[pick] < failed_min[job]))
+            failed_min[job] = burst_bag[pick];
+          wr_rsp.b_valid <= 1'b1;
+          wr_rsp.b.id    <= WrIdW'(pick);
+          wr_rsp.b.resp  <= error ? AxiRespSlverr : AxiRespOkay;
+          b_due[pick] = 0;
+        end
+      end
+    end
+  end
+
+  // Acknowledge each snoop per cache after a random delay, or after one cycle a line as a cache
+  // does in the rate phase
+  int  ack_max = 40;
+  bit  ack_per_line = 0;
+  int  ack_wait[Ports];
+  bit  acked[Ports];
+
+  always @(negedge clk) begin
+    snoop_ready = '0;
+    if (rst_n) begin
+      for (int p = 0; p < Ports; p++) begin
+        if (snoop_valid[p]) begin
+          if (ack_wait[p] < 0) begin
+            if (ack_per_line) ack_wait[p] = snoop.len;
+            else if ($urandom_range(9) == 0) ack_wait[p] = $urandom_range(4 * ack_max, ack_max);
+            else ack_wait[p] = $urandom_range(ack_max / 4);
+          end
+          if (ack_wait[p] == 0) snoop_ready[p] = 1'b1;
+          else ack_wait[p]--;
+        end
+      end
+    end
+  end
+
+  // Check each snoop against the oldest answered burst, and close it after the last acknowledge
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (!Snoop && snoop_valid != '0) fail("snoop without a cache");
+      for (int p = 0; p < Ports; p++) begin
+        if (snoop_valid[p]) begin
+          if (answered.size() == 0) begin
+            fail($sformatf("port %0d snoop with no burst answered", p));
+          end else if (acked[p]) begin
+            fail($sformatf("port %0d snooped twice", p));
+          end else if (snoop.line != answered[0].addr >> 6 || snoop.len != answered[0].beats - 1)
+            begin
+            fail($sformatf(
+                 "port %0d snoop of line %h len %0d, expected burst %0d at %h with %0d beats",
+                 p,
+                 snoop.line,
+                 snoop.len,
+                 answered[0].id,
+                 answered[0].addr,
+                 answered[0].beats
+                 ));
+          end
+          if (snoop_ready[p]) begin
+            acked[p] = 1'b1;
+            ack_wait[p] = -1;
+          end
+        end
+      end
+      if (answered.size() != 0 && acked.and() == 1'b1) begin
+        burst_snooped(answered.pop_front());
+        foreach (acked[p]) acked[p] = 1'b0;
       end
     end
   end
@@ -160,7 +270,7 @@ module tb_out_axi;
   // falling edge, where every handshake signal is stable until the rising edge that takes it.
   always @(negedge clk) begin
     if (rst_n) begin
-      if (!wr_req.b_ready) fail("BREADY low outside reset");
+      if (!Snoop && !wr_req.b_ready) fail("BREADY low outside reset");
       if (wr_req.aw_valid && wr_rsp.aw_ready) begin
         burst_t burst;
         longint unsigned addr;
@@ -179,8 +289,13 @@ module tb_out_axi;
         burst.beats = wr_req.aw.len + 1;
         burst.job = job_of(addr);
         b_job[wr_req.aw.id] = burst.job;
+        burst_addr[wr_req.aw.id] = addr;
+        burst_beats[wr_req.aw.id] = burst.beats;
         if (burst.job >= 0) bursts_open[burst.job]++;
-        else upd_bursts_open++;
+        else begin
+          upd_bursts_open++;
+          upd_unsnooped[tag_of(addr)]++;
+        end
         aw_queue.push_back(burst);
       end
       if (wr_req.w_valid && wr_rsp.w_ready) begin
@@ -341,14 +456,17 @@ module tb_out_axi;
                ));
         end
         if (bursts_open[plan.job] != 0 || aw_queue.size() != 0 && aw_queue[0].job == plan.job)
-          fail($sformatf("job %0d completed with %0d bursts open", plan.job, bursts_open[plan.job]
-               ));
+          fail($sformatf("job %0d completed with %0d bursts open or not snooped", plan.job,
+                         bursts_open[plan.job]));
         job_busy[plan.job] = 1'b0;
         jobs_done++;
       end
     end
     if (rst_n && wresp_valid) begin
       if (!tag_open[wresp.tag]) fail($sformatf("response of tag %0d not open", wresp.tag));
+      if (upd_unsnooped[wresp.tag] != 0)
+        fail($sformatf("response of tag %0d before the snoop of %0d of its bursts", wresp.tag,
+                       upd_unsnooped[wresp.tag]));
       if (wresp.err) fail("update write error");
       tag_open[wresp.tag] = 1'b0;
       upd_answered++;
@@ -369,8 +487,9 @@ module tb_out_axi;
              ));
       end
     end
-    $display("%s: %0d bytes checked, %0d jobs, %0d with write errors, %0d update writes", phase,
-             expected.num(), jobs_done, write_errors, upd_answered);
+    $display("%s: %0d bytes checked, %0d jobs, %0d with write errors, %0d update writes, %0d %s",
+             phase, expected.num(), jobs_done, write_errors, upd_answered, snoops,
+             Snoop ? "bursts snooped" : "bursts answered");
   endtask
 
   function automatic plan_t random_plan(int job, int number);
@@ -411,6 +530,9 @@ module tb_out_axi;
     wcmd_valid  = 1'b0;
     wdata_valid = 1'b0;
     done_ready  = 1'b1;
+    snoop_ready = '0;
+    foreach (ack_wait[p]) ack_wait[p] = -1;
+    foreach (acked[p]) acked[p] = 1'b0;
 
     // Assert reset with an edge, so the flops clear before the first clock
     #1 rst_n = 1'b0;
@@ -454,6 +576,7 @@ module tb_out_axi;
     w_ready_pct   = 100;
     b_latency_min = 400;
     b_latency_max = 400;
+    ack_per_line  = 1;
     begin
       plan_t plan;
       plan = '{
@@ -478,6 +601,7 @@ module tb_out_axi;
       if (w_beats * 100 < 97 * (last_w - first_w + 1)) fail("W channel below 97% of cycles");
     end
     check_memory("rate");
+    if (Snoop && (answered.size() != 0 || upd_bursts_open != 0)) fail("bursts never snooped");
 
     if (errors == 0) $display("PASS: write port");
     else $display("FAIL: write port, %0d errors", errors);
