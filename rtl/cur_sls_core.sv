@@ -42,7 +42,9 @@ module cur_sls_core #(
     input  logic                                    upd_done_valid_i,
     output logic                                    upd_done_ready_o,
     input  cur_pkg::done_t                          upd_done_i,
-    // The snoop has no reader until the caches are placed
+    /* verilator lint_on UNUSEDSIGNAL */
+    // A build without the cache leaves the write port's snoop unread
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic            [        Cfg.ports-1:0] snoop_valid_i,
     output logic            [        Cfg.ports-1:0] snoop_ready_o,
     input  cur_pkg::snoop_t                         snoop_i
@@ -76,11 +78,12 @@ module cur_sls_core #(
   logic                       done_ready;
   done_t                      done;
   logic                       upd_done_valid;
-  // The cache control has no reader until the caches are placed
+  // A build without the cache reads no control and drives no counter
   /* verilator lint_off UNUSEDSIGNAL */
   cache_ctrl_t                cache_ctrl;
   cache_cmd_t                 cache_cmd;
   /* verilator lint_on UNUSEDSIGNAL */
+  cache_cnt_t  [       P-1:0] cache_cnt;
 
   assign job_table_o      = job_table;
   assign abort_o          = abort;
@@ -122,7 +125,7 @@ module cur_sls_core #(
       .irq_o            (irq_o),
       .cache_ctrl_o     (cache_ctrl),
       .cache_cmd_o      (cache_cmd),
-      .cache_cnt_i      ('0)
+      .cache_cnt_i      (cache_cnt)
   );
 
   // Offsets, indices and the index buffer
@@ -268,7 +271,9 @@ module cur_sls_core #(
   logic      [P-1:0]               rob_upd_beat_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [P-1:0]               rob_upd_beat_ready;
-  // The side bits have no reader until the caches are placed
+  row_req_t  [P-1:0]               rob_req;
+  row_rsp_t  [P-1:0]               rob_rsp;
+  // A build without the cache drops the side bits
   /* verilator lint_off UNUSEDSIGNAL */
   cache_ar_t [P-1:0]               rob_ar_side;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -319,9 +324,9 @@ module cur_sls_core #(
         .rd_valid_i      (rob_rd_valid[p]),
         .rd_ready_o      (rob_rd_ready[p]),
         .rd_i            (rob_rd[p]),
-        .axi_req_o       (row_axi_req_o[p]),
+        .axi_req_o       (rob_req[p]),
         .ar_side_o       (rob_ar_side[p]),
-        .axi_rsp_i       (row_axi_rsp_i[p]),
+        .axi_rsp_i       (rob_rsp[p]),
         .beat_valid_o    (port_beat_valid[p]),
         .beat_ready_i    (port_beat_ready[p]),
         .beat_o          (port_beat[p]),
@@ -329,6 +334,35 @@ module cur_sls_core #(
         .upd_beat_valid_o(rob_upd_beat_valid[p]),
         .upd_beat_ready_i(rob_upd_beat_ready[p])
     );
+
+    // Place the hot-row cache between the reorder buffer and the port
+    if (Cfg.cache_lines > 0) begin : g_cache
+      cur_cache #(
+          .Cfg      (Cfg),
+          .Port     (p),
+          .axi_req_t(row_req_t),
+          .axi_rsp_t(row_rsp_t)
+      ) u_cache (
+          .clk_i        (clk_i),
+          .rst_ni       (rst_ni),
+          .rob_req_i    (rob_req[p]),
+          .rob_ar_side_i(rob_ar_side[p]),
+          .rob_rsp_o    (rob_rsp[p]),
+          .mem_req_o    (row_axi_req_o[p]),
+          .mem_rsp_i    (row_axi_rsp_i[p]),
+          .ctrl_i       (cache_ctrl),
+          .cmd_i        (cache_cmd),
+          .cnt_o        (cache_cnt[p]),
+          .snoop_valid_i(snoop_valid_i[p]),
+          .snoop_ready_o(snoop_ready_o[p]),
+          .snoop_i      (snoop_i)
+      );
+    end else begin : g_direct
+      assign row_axi_req_o[p] = rob_req[p];
+      assign rob_rsp[p]       = row_axi_rsp_i[p];
+      assign cache_cnt[p]     = '0;
+      assign snoop_ready_o[p] = 1'b1;
+    end
   end
 
   // Unpack and reduce, one pair per reducer
@@ -495,9 +529,13 @@ module cur_sls_core #(
 `endif
   end
 
-  assign snoop_ready_o = '1;
-
 `ifndef SYNTHESIS
+  // Snoop only in the training variant, and only on builds with the cache
+  if (!Cfg.training || Cfg.cache_lines == 0) begin : g_no_snoop
+    a_no_snoop :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) snoop_valid_i == '0);
+  end
+
   a_rd_merge_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({rd_valid[0], upd_rd_valid}));
   a_done_merge_onehot :
