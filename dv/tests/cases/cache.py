@@ -48,7 +48,7 @@ class SharedTable:
 
 
 def cache_lines(s):
-    return BUILDS[s.build]["cache"]
+    return BUILDS[s.build]["cache_lines"]
 
 
 def ports(s):
