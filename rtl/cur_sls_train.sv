@@ -188,7 +188,7 @@ module cur_sls_train #(
   a_quiet_in_reset :
   assert property (@(posedge clk_i) !rst_n |-> !apb_rsp_o.pready && !idx_axi_req_o.ar_valid
       && !idx_axi_req_o.aw_valid && !idx_axi_req_o.w_valid && !wr_axi_req_o.aw_valid
-      && !wr_axi_req_o.w_valid && !wr_axi_req_o.b_ready);
+      && !wr_axi_req_o.w_valid && !wr_axi_req_o.b_ready && snoop_valid == '0);
   for (genvar p = 0; p < Cfg.ports; p++) begin : g_port_checks
     a_row_quiet_in_reset :
     assert property (@(posedge clk_i) !rst_n |-> !row_axi_req_o[p].ar_valid

@@ -258,6 +258,9 @@ module cur_out_axi #(
   assert property (@(posedge clk_i) !rst_ni |-> !obeat_ready_o && !upd_wcmd_ready_o
       && !upd_wdata_ready_o && !wr_axi_req_o.b_ready && !wr_axi_req_o.aw_valid
       && !wr_axi_req_o.w_valid);
+  a_no_snoop_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> snoop_valid_o == '0);
+
   for (genvar job = 0; job < J; job++) begin : g_job_checks
     a_rows_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni) rows_q[job] != '1);
