@@ -63,7 +63,7 @@ build_one() {
     --build-jobs "$2" --output-groups 0 \
     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     --Mdir "$COV_DIR/$b/obj" -o sim --top-module tb_top $defines \
-    -f "$files" -f dv/tb/tb.f $cover >"$COV_DIR/$b/build.log" 2>&1
+    -f "$files" -f dv/tb/tb.f $cover dv/coverage/cover_cache.sv >"$COV_DIR/$b/build.log" 2>&1
 }
 
 # Build all at once, sharing the jobs, so that one build's elaboration overlaps another's compile
@@ -146,7 +146,7 @@ for variant in infer train; do
   [ "$variant" = train ] && cover=dv/coverage/cover_train.sv
   verilator_coverage --write "$COV_DIR/merged_$variant.dat" "${data[@]}"
   "$PY" dv/coverage/summary.py "$COV_DIR/merged_$variant.dat" --exclusions dv/coverage/exclusions.txt \
-    --cover-file "$cover" \
+    --cover-file "$cover" --cover-file dv/coverage/cover_cache.sv \
     --missed "$COV_DIR/missed_$variant.txt" >"$COV_DIR/summary_$variant.txt" || true
   grep -E "^(total|cover points)" "$COV_DIR/summary_$variant.txt" || true
 done

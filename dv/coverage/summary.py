@@ -140,13 +140,14 @@ def main():
     parser.add_argument("coverage", help="merged coverage data file")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--cover-file", action="append",
-                        help="file of test plan cover points (repeatable); both tops by default")
+                        help="file of test plan cover points (repeatable); both tops and the cache by default")
     parser.add_argument("--min-line", type=float, default=90.0)
     parser.add_argument("--min-branch", type=float, default=90.0)
     parser.add_argument("--missed", help="write uncovered RTL points to this file")
     args = parser.parse_args()
     cover_files = {os.path.normpath(f) for f in
-                   (args.cover_file or ["dv/coverage/cover.sv", "dv/coverage/cover_train.sv"])}
+                   (args.cover_file or ["dv/coverage/cover.sv", "dv/coverage/cover_train.sv",
+                                        "dv/coverage/cover_cache.sv"])}
 
     rules = load_exclusions(args.exclusions)
     excluder = Excluder(rules)
@@ -163,6 +164,7 @@ def main():
             cover_counts[path] += 1
             name = p.get("h", "?")
             name = re.sub(r"^.*?u_cover\.", "", name)
+            name = re.sub(r"^.*?u_cover_cache\.", "cache.", name)
             name = re.sub(r"__BRA__(\w+?)__KET____DOT__", r"[\1].", name)
             covers[name] = covers.get(name, 0) + p["count"]
             continue

@@ -205,8 +205,10 @@ class Scenario:
         self.cmd("CMARK")
 
     def cache_check(self, name, beats, lookups=None):
-        """Memory beats since the mark = beats - hits, and lines looked up if given."""
-        self.cmd("CIDENT", name, beats, 0 if lookups is None else lookups, int(lookups is not None))
+        """Memory beats since the mark = beats - hits, and lines looked up if given. When every
+        read was looked up, each port's memory beats = its lookups - its hits as well."""
+        flags = int(lookups is not None) | int(lookups == beats and beats > 0) << 1
+        self.cmd("CIDENT", name, beats, 0 if lookups is None else lookups, flags)
 
     def cache_window_reads(self, name, first, last, limit=0):
         """Memory reads of each line of [first, last] since the mark, at most limit."""

@@ -487,7 +487,8 @@ module tb_top;
   longint elapsed[string];
 
   // Check memory beats = row-read beats - hit beats, and lookups if given, over all ports
-  task automatic cache_identity(string name, longint total, longint lookups, bit check_lookups);
+  task automatic cache_identity(string name, longint total, longint lookups, bit check_lookups,
+                                bit per_port);
     logic [31:0] value;
     logic err;
     longint mem_beats;
@@ -515,6 +516,12 @@ module tb_top;
              p, port_lookups, port_hits, value));
       $display("TB: cache %s: port %0d, %0d memory beats, %0d lookups, %0d hits, %0d pin overflows",
                name, p, served[p] - mark_served[p], port_lookups, port_hits, value);
+
+      // Every read looked up: the port's lookups are its row-read beats
+      if (per_port && served[p] - mark_served[p] != port_lookups - port_hits)
+        fail($sformatf(
+             "cache %s: port %0d, %0d memory beats, expected %0d lookups - %0d hits",
+             name, p, served[p] - mark_served[p], port_lookups, port_hits));
       mem_beats += served[p] - mark_served[p];
       hits += port_hits;
       looked += port_lookups;
@@ -845,7 +852,7 @@ module tb_top;
         end
         "CIDENT": begin
           void'($sscanf(line, "%s %s %h %h %h", cmd, path, a, b, c));
-          cache_identity(path, a, b, c[0]);
+          cache_identity(path, a, b, c[0], c[1]);
         end
         "CLINES": begin
           void'($sscanf(line, "%s %s %h %h %h", cmd, path, a, b, c));

@@ -318,7 +318,7 @@ def no_alloc(s):
     b = t.job(s, [mixed[k:k + 20] for k in range(0, len(mixed), 20)], cache_no_alloc=True)
     x_reads = 2 * len(x_rows)
     run_measured(s, "no_alloc", [b])
-    s.cmd("CHITS", "no_alloc", x_reads if ports(s) == 1 else 1, x_reads)
+    s.cmd("CHITS", "no_alloc", x_reads if ports(s) == 1 else 0, x_reads)
 
     # C: each row of Y once, so any hit is a line that B allocated
     c = t.job(s, [[i] for i in y_rows])
