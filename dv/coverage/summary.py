@@ -147,7 +147,8 @@ def main():
     args = parser.parse_args()
     cover_files = {os.path.normpath(f) for f in
                    (args.cover_file or ["dv/coverage/cover.sv", "dv/coverage/cover_train.sv",
-                                        "dv/coverage/cover_cache.sv"])}
+                                        "dv/coverage/cover_cache.sv",
+                                        "dv/coverage/cover_cache_internal.sv"])}
 
     rules = load_exclusions(args.exclusions)
     excluder = Excluder(rules)
@@ -164,7 +165,6 @@ def main():
             cover_counts[path] += 1
             name = p.get("h", "?")
             name = re.sub(r"^.*?u_cover\.", "", name)
-            name = re.sub(r"^.*?u_cover_cache\.", "cache.", name)
             name = re.sub(r"__BRA__(\w+?)__KET____DOT__", r"[\1].", name)
             covers[name] = covers.get(name, 0) + p["count"]
             continue
