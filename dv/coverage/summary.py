@@ -165,6 +165,7 @@ def main():
             cover_counts[path] += 1
             name = p.get("h", "?")
             name = re.sub(r"^.*?u_cover\.", "", name)
+            name = re.sub(r"^.*?u_cover_cache\.", "cache.", name)
             name = re.sub(r"__BRA__(\w+?)__KET____DOT__", r"[\1].", name)
             covers[name] = covers.get(name, 0) + p["count"]
             continue
