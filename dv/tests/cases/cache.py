@@ -56,7 +56,11 @@ def ports(s):
 
 
 def start_cache(s):
-    """Enable the cache with every line invalid and the counters at 0."""
+    """Enable the cache with every line invalid and the counters at 0.
+
+    Hits leave the memory's row beats below the model's count, so the counter identity takes the
+    place of the scenario's own check of row beats."""
+    s.row_beats_exact = False
     s.cache_enable(True)
     s.cache_command(CMD_INVALIDATE | CMD_CLEAR)
 
