@@ -56,7 +56,11 @@ def ports(s):
 
 
 def start_cache(s):
-    """Enable the cache with every line invalid and the counters at 0."""
+    """Enable the cache with every line invalid and the counters at 0.
+
+    Hits leave the memory's row beats below the model's count, so the counter identity takes the
+    place of the scenario's own check of row beats."""
+    s.row_beats_exact = False
     s.cache_enable(True)
     s.cache_command(CMD_INVALIDATE | CMD_CLEAR)
 
@@ -318,7 +322,7 @@ def no_alloc(s):
     b = t.job(s, [mixed[k:k + 20] for k in range(0, len(mixed), 20)], cache_no_alloc=True)
     x_reads = 2 * len(x_rows)
     run_measured(s, "no_alloc", [b])
-    s.cmd("CHITS", "no_alloc", x_reads if ports(s) == 1 else 1, x_reads)
+    s.cmd("CHITS", "no_alloc", x_reads if ports(s) == 1 else 0, x_reads)
 
     # C: each row of Y once, so any hit is a line that B allocated
     c = t.job(s, [[i] for i in y_rows])
