@@ -8,7 +8,7 @@ module cur_rob #(
 ) (
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
-    // Only the row format and dimension of a job are read here
+    // Only the row format, dimension and no-allocate bit of a job are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  cur_pkg::job_t      [         Cfg.jobs-1:0] job_table_i,
     /* verilator lint_on UNUSEDSIGNAL */
