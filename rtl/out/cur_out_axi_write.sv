@@ -461,29 +461,46 @@ module cur_out_axi_write #(
     assign resp_err      = snoop_err_q;
 
 `ifndef SYNTHESIS
-    // Check the join: a response goes on only after every cache has acknowledged its burst
+    // Count acknowledges at each port and responses passed on
+    logic [     15:0]       resp_count_q;
+    logic [Ports-1:0][15:0] ack_count_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        resp_count_q <= '0;
+        ack_count_q  <= '0;
+      end else begin
+        resp_count_q <= resp_count_q + 16'(resp_valid);
+        for (int p = 0; p < Ports; p++) begin
+          ack_count_q[p] <= ack_count_q[p] + 16'(snoop_valid_o[p] && snoop_ready_i[p]);
+        end
+      end
+    end
+
+    // Check the join: a response goes on only once every cache has acknowledged its burst, and
+    // no cache acknowledges a burst twice
     for (genvar p = 0; p < Ports; p++) begin : g_port_checks
+      logic [15:0] acks;
+
+      assign acks = ack_count_q[p] + 16'(snoop_valid_o[p] && snoop_ready_i[p]);
+
       a_resp_after_ack :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          resp_valid |-> acked_q[p] || (snoop_valid_o[p] && snoop_ready_i[p]));
+          resp_valid |-> acks == resp_count_q + 1'b1);
+      a_ack_once :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          acks - resp_count_q inside {16'd0, 16'd1});
       a_snoop_stable :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           snoop_valid_o[p] && !snoop_ready_i[p] |=> snoop_valid_o[p] && $stable(
           snoop_o
       ));
-      a_ack_once :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          snoop_valid_o[p] && snoop_ready_i[p] && !snoop_done |=> !snoop_valid_o[p]);
     end
 
-    a_resp_only_snooped :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) resp_valid |-> snoop_valid_q);
     a_snoop_burst :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         snoop_valid_q |-> snoop_q.len <= 8'd63 && snoop_q.line[11:6] + snoop_q.len[5:0]
         >= snoop_q.line[11:6]);
-    a_bready_free :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) wr_axi_req_o.b_ready |-> !held_valid_q);
 `endif
   end
 

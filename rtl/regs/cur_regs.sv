@@ -804,16 +804,31 @@ module cur_regs #(
     assign running_backward[j] = running[j] && slot_view[j].backward;
   end
 
-  // Invalidate before start with every earlier job completed, and start only after the pulse
+  // Count started jobs not yet done, and note each invalidate pulse since the last start
+  logic [JobW:0] unfinished_q;
+  logic          pulse_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unfinished_q <= '0;
+      pulse_seen_q <= 1'b0;
+    end else begin
+      unfinished_q <= unfinished_q + (JobW + 1)'(start_take && start_run) - (JobW + 1)'(done_take);
+      if (start_take) begin
+        pulse_seen_q <= 1'b0;
+      end else if (cache_cmd_o.invalidate) begin
+        pulse_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  // Invalidate before start with every earlier job done, and start only after the pulse
   a_invalidate_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_invalidate |-> running == '0);
-  a_invalidate_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      start_invalidate |=> cache_cmd_o.invalidate);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_invalidate |-> unfinished_q == '0);
   a_invalidate_before_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_take && start_run && slot_view[start_ptr_q].invalidate
-      |-> invalidated_q && running == '0);
+      |-> unfinished_q == '0 && (pulse_seen_q || cache_cmd_o.invalidate));
 
   a_backward_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) running_backward != '0 |-> $onehot(

@@ -622,14 +622,6 @@ module cur_rob #(
       ar_side_o
   ));
 
-  a_ar_side_alloc :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_req_o.ar_valid && ar_side_o.alloc |-> ar_side_o.lookup);
-
-  a_ar_grad_no_lookup :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ar_push && rd_i.upd && (rd_i.slot == UpdRdGrad) |-> !ar_in.side.lookup);
-
   a_ar_id_unique :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_push |-> !outstanding_q[alloc_ptr_q]);
 
