@@ -76,7 +76,7 @@ module cur_cache_lookup #(
   localparam int unsigned CreditW = $clog2(HitDepth + 1);
   localparam int unsigned InflightW = $clog2(ArDepth + 1);
   localparam int unsigned BeatW = $clog2(BurstLines);
-  localparam int unsigned Depth = 3;
+  localparam int unsigned Ahead = 3;
 
   typedef struct packed {
     row_ar_t ar;
@@ -97,7 +97,6 @@ module cur_cache_lookup #(
 
   // Commits of the last cycles
   typedef struct packed {
-    logic                 valid;
     logic                 alloc;
     logic [1:0]           way;
     logic                 pin;
@@ -134,6 +133,7 @@ module cur_cache_lookup #(
     return next;
   endfunction
 
+  // Lowest way of a mask
   function automatic logic [1:0] first_way(logic [3:0] ways);
     for (int w = 0; w < 4; w++) begin
       if (ways[w]) return 2'(w);
@@ -141,7 +141,8 @@ module cur_cache_lookup #(
     return 2'd0;
   endfunction
 
-  // Credits of the hit queue and reads in flight
+  // Credits of the hit queue and reads in flight. A burst holds at most 63 undecided entries, so
+  // the 64 credits always leave room for its last line and the queue cannot lock up.
   logic [  CreditW-1:0] credits_q;
   logic [InflightW-1:0] inflight_q;
   logic                 credit_ok;
@@ -166,7 +167,7 @@ module cur_cache_lookup #(
 
   assign seq_last   = !seq_lookup_q || (seq_beat_q == seq_len_q);
   assign emit       = seq_valid_q && credit_ok;
-  assign ar_ready_o = ar_room && (!seq_valid_q || (emit && seq_last));
+  assign ar_ready_o = rst_ni && ar_room && (!seq_valid_q || (emit && seq_last));
   assign accept     = ar_valid_i && ar_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -245,7 +246,7 @@ module cur_cache_lookup #(
   item_t           l2_q;
   item_t           l3_q;
   item_t           emitted;
-  logic  [Depth:1] snoop_hits_stage;
+  logic  [Ahead:1] snoop_hits_stage;
 
   always_comb begin
     emitted = '0;
@@ -266,22 +267,22 @@ module cur_cache_lookup #(
   assign snoop_hits_stage[3] = snoop_next_valid_i && snoop_next_line_i == l2_q.line;
 
   // Compare each new line with the three ahead of it, whose commits its tag read misses
-  logic  [Depth:1] l0_same_line;
-  logic  [Depth:1] l0_same_set;
-  logic  [Depth:1] l1_same_line_q;
-  logic  [Depth:1] l1_same_set_q;
-  logic  [Depth:1] l2_same_line_q;
-  logic  [Depth:1] l2_same_set_q;
+  logic  [Ahead:1] l0_same_line;
+  logic  [Ahead:1] l0_same_set;
+  logic  [Ahead:1] l1_same_line_q;
+  logic  [Ahead:1] l1_same_set_q;
+  logic  [Ahead:1] l2_same_line_q;
+  logic  [Ahead:1] l2_same_set_q;
   logic            l3_same_line_q;
   logic            l3_same_set_q;
-  item_t           ahead          [Depth:1];
+  item_t           ahead          [Ahead:1];
 
   assign ahead[1] = l1_q;
   assign ahead[2] = l2_q;
   assign ahead[3] = l3_q;
 
   always_comb begin
-    for (int j = 1; j <= Depth; j++) begin
+    for (int j = 1; j <= Ahead; j++) begin
       l0_same_set[j]  = ahead[j].valid && ahead[j].lookup &&
           ahead[j].line[SetW-1:0] == l0_q.line[SetW-1:0];
       l0_same_line[j] = l0_same_set[j] && ahead[j].line[LineAddrW-1:SetW] == l0_q.line[LineAddrW-1:SetW];
@@ -397,7 +398,10 @@ module cur_cache_lookup #(
     l3_lru_q       <= read_lru_i;
   end
 
-  // Stage 3: take in the last commit, decide and commit
+  // Stage 3: take in the last commit, decide and commit. The state was read a cycle ago, and only
+  // the last commit is added to it. Other changes of that cycle leave the view on the safe side: a
+  // fill or a release still shows as pending or busy, and a line snooped in that cycle can still
+  // hit, but only for a read accepted before the snoop completed.
   logic [3:0] view_valid;
   logic [3:0] view_pending;
   logic [3:0] view_pinned;
@@ -498,7 +502,6 @@ module cur_cache_lookup #(
       hist_q[0] <= '0;
       hist_q[1] <= '0;
     end else begin
-      hist_q[0].valid     <= commit_valid;
       hist_q[0].alloc     <= do_alloc;
       hist_q[0].way       <= victim;
       hist_q[0].pin       <= alloc_pin_o;
