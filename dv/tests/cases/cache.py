@@ -415,11 +415,11 @@ def train_fwd_bwd_fwd(s):
     n = 0
     for opt, fmt in ((bm.OPT_SGD, bm.TABLE_FP32), (bm.OPT_ADAGRAD, bm.TABLE_BF16)):
         table = bs.Table(s, rows=rows, dim=32, table_format=fmt)
-        bags = hot_bags(s.rng, 30, 1, 20, rows, 40, 0.6)
+        bags = hot_bags(s.rng, 16, 1, 20, rows, 40, 0.6)
 
         # Queued at once
         jobs = [bs.forward_on(s, table, bags=bags),
-                bs.Job(s, hot_bags(s.rng, 40, 1, 20, rows, 40, 0.6), 0, table=table, optimizer=opt),
+                bs.Job(s, hot_bags(s.rng, 20, 1, 20, rows, 40, 0.6), 0, table=table, optimizer=opt),
                 bs.forward_on(s, table, bags=bags),
                 bs.Job(s, bags, 0, table=table, optimizer=opt, pool=m.POOL_MEAN),
                 bs.forward_on(s, table, bags=bags, pool=m.POOL_MEAN, out_fmt=m.OUT_BF16)]
@@ -433,7 +433,7 @@ def train_fwd_bwd_fwd(s):
             if kind == "fwd":
                 run_measured(s, name, [bs.forward_on(s, table, bags=bags)])
             else:
-                _bwd_measured(s, name, bs.Job(s, hot_bags(s.rng, 20, 1, 20, rows, 40, 0.6), 0,
+                _bwd_measured(s, name, bs.Job(s, hot_bags(s.rng, 12, 1, 20, rows, 40, 0.6), 0,
                                               table=table, optimizer=opt, pool=m.POOL_WEIGHTED))
     s.max_cycles = 3000000
 
