@@ -254,6 +254,7 @@ def commands_traffic(s):
     s.read(pin_reg(3, PIN_CTRL), 0x1, 0x1)
     s.write(pin_reg(3, PIN_CTRL), 0x0)
     s.read(CACHE_CTRL, 0x0, 0x1)
+    s.row_beats_exact = False
     s.cache_enable(True)
     s.read(CACHE_CTRL, 0x1, 0x1)
     s.read(CACHE_CMD, 0)
