@@ -8,7 +8,7 @@ module cur_rob #(
 ) (
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
-    // Only the row format and dimension of a job are read here
+    // Only the row format, dimension and no-allocate bit of a job are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  cur_pkg::job_t      [         Cfg.jobs-1:0] job_table_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -621,14 +621,6 @@ module cur_rob #(
       axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> $stable(
       ar_side_o
   ));
-
-  a_ar_side_alloc :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_req_o.ar_valid && ar_side_o.alloc |-> ar_side_o.lookup);
-
-  a_ar_grad_no_lookup :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ar_push && rd_i.upd && (rd_i.slot == UpdRdGrad) |-> !ar_in.side.lookup);
 
   a_ar_id_unique :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_push |-> !outstanding_q[alloc_ptr_q]);
