@@ -337,8 +337,6 @@ module cur_sls_core #(
 
     // Place the hot-row cache between the reorder buffer and the port
     if (Cfg.cache_lines > 0) begin : g_cache
-      row_req_t mem_req;
-
       cur_cache #(
           .Cfg      (Cfg),
           .Port     (p),
@@ -350,7 +348,7 @@ module cur_sls_core #(
           .rob_req_i    (rob_req[p]),
           .rob_ar_side_i(rob_ar_side[p]),
           .rob_rsp_o    (rob_rsp[p]),
-          .mem_req_o    (mem_req),
+          .mem_req_o    (row_axi_req_o[p]),
           .mem_rsp_i    (row_axi_rsp_i[p]),
           .ctrl_i       (cache_ctrl),
           .cmd_i        (cache_cmd),
@@ -359,12 +357,6 @@ module cur_sls_core #(
           .snoop_ready_o(snoop_ready_o[p]),
           .snoop_i      (snoop_i)
       );
-
-      // Hold RREADY low in reset at the port itself, since the cache's R arbiter does not
-      always_comb begin
-        row_axi_req_o[p]         = mem_req;
-        row_axi_req_o[p].r_ready = mem_req.r_ready && rst_ni;
-      end
     end else begin : g_direct
       assign row_axi_req_o[p] = rob_req[p];
       assign rob_rsp[p]       = row_axi_rsp_i[p];
