@@ -122,7 +122,7 @@ module cur_cache_data #(
   // has waited HitPatience cycles takes the next slot, so neither source starves. Both sources
   // reach the data RAM two cycles after the choice and the reorder buffer four cycles after it,
   // so each choice owns one RAM cycle and one output cycle.
-  localparam int unsigned HitPatience = 31;
+  localparam int unsigned HitPatience = 16;
   localparam int unsigned WaitW = $clog2(HitPatience + 1);
 
   logic             hit_ready;
@@ -353,7 +353,7 @@ module cur_cache_data #(
 
   a_hit_wait_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      hit_ready && !hit_grant |-> hit_wait_q < WaitW'(HitPatience));
+      hit_ready |-> ##[0:HitPatience] hit_grant);
 
 `endif
 
