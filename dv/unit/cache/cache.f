@@ -1,0 +1,8 @@
+rtl/cur_pkg.sv
+rtl/common/cur_fifo.sv
+rtl/common/cur_ram_1p.sv
+rtl/common/cur_ram_1r1w.sv
+rtl/common/cur_rr_arb.sv
+rtl/cache/cur_cache.sv
++incdir+dv/unit/cache
+dv/unit/cache/tb_cache.sv
