@@ -121,6 +121,9 @@ module tb_cache #(
   longint unsigned mark_line;
   int              marked_beats;
 
+  bit              mem_ar_waiting;
+  row_ar_t         mem_ar_held;
+
   // Bus driver state
   bit              ar_taken;
   int              ar_handle;
@@ -400,6 +403,17 @@ module tb_cache #(
     if (rst_n) begin
       if (ctrl.enable) enable_seen = cycle;
 
+      // Handshake signals are known, and a memory read waits unchanged for ARREADY
+      if ($isunknown({rob_rsp.ar_ready, rob_rsp.r_valid, mem_req.ar_valid, mem_req.r_ready,
+                      snoop_ready})) begin
+        fail("a handshake signal is unknown");
+      end
+      if (mem_ar_waiting && (!mem_req.ar_valid || mem_req.ar !== mem_ar_held)) begin
+        fail("memory read withdrawn or changed before ARREADY");
+      end
+      mem_ar_waiting = mem_req.ar_valid && !mem_rsp.ar_ready;
+      mem_ar_held = mem_req.ar;
+
       // Accept a row read
       if (rob_req.ar_valid && rob_rsp.ar_ready) begin
         int h;
@@ -655,6 +669,7 @@ module tb_cache #(
     cmd = '0;
     ar_taken = 1'b0;
     mem_r_taken = 1'b0;
+    mem_ar_waiting = 1'b0;
     gen++;
     global_floor = {gen, 32'd0};
     tb_lookups = 0;

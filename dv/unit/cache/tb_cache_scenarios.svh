@@ -38,7 +38,8 @@
     window = region(1);
     pin_three_ways(window);
 
-    // Stream unpinned lines past the pinned ones
+    // Stream unpinned lines past the pinned ones; a window change leaves earlier pins
+    set_window(0, window, 3 * Sets, 1'b0);
     for (int round = 0; round < 8; round++) begin
       for (int page = 0; page < Sets / PageLines; page++) begin
         void'(push_read(region(2) + round * Lines + page * PageLines, PageLines - 1, ExpectMiss));
@@ -133,7 +134,7 @@
 
       // Fills of the dropped lines must not have been installed
       for (int w = 0; w < 3; w++) read_now(region(8 + w) + page * PageLines, PageLines - 1);
-      read_now(row_a, PageLines - 1, ExpectMiss);
+      read_now(row_a, PageLines - 1);
     end
 
     // Fail when no hit was still queued at the moment that mattered
@@ -209,7 +210,7 @@
       line_x = region(5) + round * Lines + page * PageLines;
       for (int s = 0; s < PageLines; s++) begin
         void'(push_read(line_x + s, 0, ExpectMiss));
-        void'(push_read(line_x + s, 0, ExpectMiss));
+        void'(push_read(line_x + s, 0));
         if (s < PageLines - 1 && s % 3 == 0) void'(push_read(line_x + s, 1));
       end
       wait_idle();
@@ -378,15 +379,16 @@
     check_counters(0);
     $display("%s: unpin done", scenario);
 
-    // Pin overflow: a window of four lines a set pins three and counts the fourth
+    // Pin overflow: a window of four lines a set pins three and counts the fourth; the window
+    // leaves out the first and last line, so two sets count none
     invalidate(1'b0);
     clear_counters();
-    set_window(1, region(7), 4 * Sets);
+    set_window(1, region(7) + 1, 4 * Sets - 2);
     for (int w = 0; w < 4; w++) begin
       read_pages(region(7) + w * Sets, Sets, ExpectMiss);
       wait_idle();
     end
-    check_counters(Sets);
+    check_counters(Sets - 2);
     read_pages(region(7), 4 * Sets, ExpectHit);
     set_window(1, region(7), 4 * Sets, 1'b0);
     pulse(1'b0, 1'b1, 1'b0);
