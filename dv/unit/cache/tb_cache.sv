@@ -13,6 +13,7 @@ module tb_cache #(
   localparam int unsigned PageLines = 4096 / RowBeatBytes;
   localparam longint ScenarioCycles = 600_000;
   localparam int unsigned SnoopSlack = 32;
+  localparam int unsigned StarveCycles = 256;
 
   localparam int ExpectAny = 0;
   localparam int ExpectHit = 1;
@@ -35,6 +36,7 @@ module tb_cache #(
     bit              to_memory;
     bit              hit;
     int              beats;
+    longint          last_beat;
     bit              done;
     longint unsigned floor [PageLines];
   } read_t;
@@ -158,6 +160,10 @@ module tb_cache #(
   int              sc_mem_reads;
   int              sc_snoops;
   int              sc_snoop_latency;
+  int              sc_mem_stall;
+  int              sc_stale_fills;
+  int              sc_hit_gap;
+  int              mem_stall_run;
 
   // Report a failed check
   function automatic void fail(string message);
@@ -414,6 +420,13 @@ module tb_cache #(
       mem_ar_waiting = mem_req.ar_valid && !mem_rsp.ar_ready;
       mem_ar_held = mem_req.ar;
 
+      // Neither memory beats nor hit beats may starve
+      mem_stall_run = (mem_rsp.r_valid && !mem_req.r_ready) ? mem_stall_run + 1 : 0;
+      if (mem_stall_run > sc_mem_stall) sc_mem_stall = mem_stall_run;
+      if (mem_stall_run == StarveCycles + 1) begin
+        fail($sformatf("a memory beat waited %0d cycles for RREADY", StarveCycles));
+      end
+
       // Accept a row read
       if (rob_req.ar_valid && rob_rsp.ar_ready) begin
         int h;
@@ -469,6 +482,8 @@ module tb_cache #(
         end
         tb_mem_beats++;
         if (mem_rsp.r.resp == AxiRespOkay) fetched[mem_r_line][mem_r_version] = 1'b1;
+        if (mem_r_version < max64(global_floor, line_floor.exists(mem_r_line)
+                                  ? line_floor[mem_r_line] : 0)) sc_stale_fills++;
       end
 
       // Check a beat to the reorder buffer
@@ -495,6 +510,13 @@ module tb_cache #(
             end
           end else begin
             check_hit_beat(h, k);
+            if (k > 0 && cycle - reads[h].last_beat > sc_hit_gap) begin
+              sc_hit_gap = cycle - reads[h].last_beat;
+              if (sc_hit_gap > StarveCycles) begin
+                fail($sformatf("hit beat %0d of read id %0d came %0d cycles after the one before",
+                               k, id, sc_hit_gap));
+              end
+            end
             if (mark_cycle >= 0 && cycle > mark_cycle && reads[h].line == mark_line) marked_beats++;
             tb_hit_beats++;
             sc_hit_beats++;
@@ -504,6 +526,7 @@ module tb_cache #(
                            rob_rsp.r.last));
           end
           reads[h].beats++;
+          reads[h].last_beat = cycle;
           sc_beats++;
           if (k >= reads[h].len) finish_read(h);
         end
@@ -670,6 +693,7 @@ module tb_cache #(
     ar_taken = 1'b0;
     mem_r_taken = 1'b0;
     mem_ar_waiting = 1'b0;
+    mem_stall_run = 0;
     gen++;
     global_floor = {gen, 32'd0};
     tb_lookups = 0;
@@ -714,6 +738,10 @@ module tb_cache #(
     sc_mem_reads = 0;
     sc_snoops = 0;
     sc_snoop_latency = 0;
+    sc_mem_stall = 0;
+    sc_stale_fills = 0;
+    sc_hit_gap = 0;
+    mem_stall_run = 0;
     mark_read = -1;
     mark_cycle = -1;
     marked_beats = 0;
@@ -731,6 +759,8 @@ module tb_cache #(
     $display("%s: %0d reads (%0d hits, %0d to memory), %0d beats checked, %0d hit beats, %0d snoops (longest %0d cycles), %0d cycles",
              scenario, sc_reads, sc_hit_reads, sc_mem_reads, sc_beats, sc_hit_beats, sc_snoops,
              sc_snoop_latency, cycle - scenario_start);
+    $display("%s: longest wait of a memory beat %0d cycles, longest gap in a hit read %0d cycles, %0d memory beats older than a completed write",
+             scenario, sc_mem_stall, sc_hit_gap, sc_stale_fills);
     if (sc_errors == 0) $display("%s: PASS", scenario);
     else $display("%s: FAIL, %0d errors", scenario, sc_errors);
   endtask

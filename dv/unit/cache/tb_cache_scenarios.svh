@@ -163,7 +163,7 @@
       line_x = region(2) + (round * 7) % Sets;
       line_z = region(3) + (round * 7) % Sets;
       other_resp = (round % 4 == 1) ? AxiRespDecerr : (round % 4 == 2) ? AxiRespOkay : AxiRespSlverr;
-      owner_resp = (round % 4 >= 2) ? AxiRespSlverr : AxiRespOkay;
+      owner_resp = (round % 4 == 2) ? AxiRespSlverr : (round % 4 == 3) ? AxiRespDecerr : AxiRespOkay;
 
       // Owner allocates and waits at memory; the second read misses on the pending line
       owner = push_read(line_x, 0, ExpectMiss, 1'b1, 1'b1, -1, 1'b1, owner_resp);
@@ -227,12 +227,24 @@
       read_pages(line_x, PageLines, ExpectMiss);
       wait_idle();
     end
+
+    // Lines that differ in one high address bit share a set and never a tag
+    for (int bit_index = 12; bit_index < AddrW - 6; bit_index += 3) begin
+      longint unsigned line_x;
+      invalidate(1'b0);
+      line_x = region(13) + $urandom_range(Sets - 1, 0);
+      read_now(line_x, 0, ExpectMiss);
+      read_now(line_x ^ (64'd1 << bit_index), 0, ExpectMiss);
+      read_now(line_x, 0, ExpectHit);
+      read_now(line_x ^ (64'd1 << bit_index), 0, ExpectHit);
+    end
     end_scenario();
   endtask
 
   // Catches a snoop that misses a valid line, a pending line or an allocation still in the
   // lookup pipeline: the stale line then hits, and the version check or a due miss fails.
   task automatic scenario_snoop();
+    int stale_before;
     start_scenario("cache_unit_snoop");
 
     // Valid lines
@@ -274,6 +286,7 @@
     $display("%s: pending lines done", scenario);
 
     // Writes landing a few cycles after a read of the same lines is accepted
+    stale_before = sc_stale_fills;
     ar_gap_pct = 0;
     mem_ar_ready_pct = 100;
     for (int round = 0; round < 96; round++) begin
@@ -291,7 +304,9 @@
       wait_idle();
       read_now(base, len);
     end
-    $display("%s: writes near allocations done", scenario);
+    $display("%s: writes near allocations done, %0d memory beats older than a completed write",
+             scenario, sc_stale_fills - stale_before);
+    if (sc_stale_fills == stale_before) fail("no fill was older than a completed write");
 
     // Random reads and writes over a small footprint
     default_timing();
@@ -421,8 +436,12 @@
       end else if (action < 10) begin
         set_window($urandom_range(PinWindows - 1, 0), region(8) + $urandom_range(Lines - 1, 0),
                    $urandom_range(Lines, 1), $urandom_range(1, 0));
+      end else if (action < 22) begin
+        base = region(8) + $urandom_range(Lines - 1, 0);
+        write_lines(base, $urandom_range(PageLines - 1 - (base % PageLines) < 15
+                                         ? PageLines - 1 - (base % PageLines) : 15, 0));
       end
-      while (ar_queue.size() > 2) @(negedge clk);
+      while (ar_queue.size() > 2 || write_queue.size() > 2) @(negedge clk);
     end
     wait_idle();
     $display("%s: commands in mid-traffic done", scenario);
