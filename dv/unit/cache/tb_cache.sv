@@ -12,7 +12,7 @@ module tb_cache #(
   localparam int unsigned Ids = 1 << RowIdW;
   localparam int unsigned PageLines = 4096 / RowBeatBytes;
   localparam longint ScenarioCycles = 600_000;
-  localparam int unsigned SnoopSlack = 32;
+  localparam int unsigned SnoopSlack = 8;
   localparam int unsigned StarveCycles = 256;
 
   localparam int ExpectAny = 0;

@@ -228,6 +228,28 @@
       wait_idle();
     end
 
+    // Replacement order: lowest invalid way first, then the pseudo-LRU victim
+    for (int pattern = 0; pattern < 2; pattern++) begin
+      longint unsigned row [5];
+      invalidate(1'b0);
+      for (int r = 0; r < 5; r++) row[r] = region(20 + r) + pattern * Lines;
+      for (int r = 0; r < 4; r++) read_now(row[r], PageLines - 1, ExpectMiss);
+      if (pattern == 0) begin
+        read_now(row[1], PageLines - 1, ExpectHit);
+        read_now(row[3], PageLines - 1, ExpectHit);
+        read_now(row[0], PageLines - 1, ExpectHit);
+      end else begin
+        read_now(row[2], PageLines - 1, ExpectHit);
+        read_now(row[0], PageLines - 1, ExpectHit);
+      end
+      read_now(row[4], PageLines - 1, ExpectMiss);
+      for (int r = 0; r < 5; r++) begin
+        if (r != 2 + pattern) read_now(row[r], PageLines - 1, ExpectHit);
+      end
+      read_now(row[2 + pattern], PageLines - 1, ExpectMiss);
+    end
+    $display("%s: replacement order done", scenario);
+
     // Lines that differ in one high address bit share a set and never a tag
     for (int bit_index = 12; bit_index < AddrW - 6; bit_index += 3) begin
       longint unsigned line_x;
@@ -405,10 +427,39 @@
     end
     check_counters(Sets - 2);
     read_pages(region(7), 4 * Sets, ExpectHit);
+    wait_idle();
+
+    // Pending pinned lines count toward the three as valid ones do
+    invalidate(1'b0);
+    clear_counters();
+    read_pages(region(7), 4 * Sets, ExpectMiss);
+    check_counters(Sets - 2);
     set_window(1, region(7), 4 * Sets, 1'b0);
     pulse(1'b0, 1'b1, 1'b0);
     wait_idle();
     $display("%s: pin overflow done", scenario);
+
+    // A window across the top of the address space wraps; a window of no lines pins nothing
+    invalidate(1'b0);
+    clear_counters();
+    set_window(2, (64'd1 << (AddrW - 6)) - Sets, 2 * Sets);
+    set_window(3, region(9), 0);
+    read_pages((64'd1 << (AddrW - 6)) - Sets, Sets, ExpectMiss);
+    read_pages(0, Sets, ExpectMiss);
+    read_pages(region(9), Sets, ExpectMiss);
+    wait_idle();
+    for (int round = 0; round < 6; round++) begin
+      read_pages(region(10) + round * Lines, Sets, ExpectMiss);
+      wait_idle();
+    end
+    read_pages((64'd1 << (AddrW - 6)) - Sets, Sets, ExpectHit);
+    read_pages(0, Sets, ExpectHit);
+    read_pages(region(9), Sets, ExpectMiss);
+    check_counters(0);
+    set_window(2, 0, 0, 1'b0);
+    set_window(3, 0, 0, 1'b0);
+    pulse(1'b0, 1'b1, 1'b0);
+    $display("%s: wrapping and empty windows done", scenario);
 
     // Every command in mid-traffic
     invalidate(1'b0);
@@ -433,7 +484,11 @@
       end else if (action < 8) begin
         pulse(1'b0, 1'b0, 1'b1);
         counts_exact = 1'b0;
-      end else if (action < 10) begin
+      end else if (action == 8) begin
+        gen++;
+        pulse(1'b1, 1'b1, 1'b1);
+        counts_exact = 1'b0;
+      end else if (action == 9) begin
         set_window($urandom_range(PinWindows - 1, 0), region(8) + $urandom_range(Lines - 1, 0),
                    $urandom_range(Lines, 1), $urandom_range(1, 0));
       end else if (action < 22) begin
