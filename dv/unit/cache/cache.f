@@ -8,5 +8,4 @@ rtl/cache/cur_cache_lookup.sv
 rtl/cache/cur_cache_snoop.sv
 rtl/cache/cur_cache_data.sv
 rtl/cache/cur_cache.sv
-+incdir+dv/unit/cache
 dv/unit/cache/tb_cache.sv
