@@ -4,6 +4,7 @@ rtl/common/cur_ram_1p.sv
 rtl/common/cur_ram_1r1w.sv
 rtl/common/cur_rr_arb.sv
 rtl/cache/cur_cache_state.sv
+rtl/cache/cur_cache_pin.sv
 rtl/cache/cur_cache_lookup.sv
 rtl/cache/cur_cache_snoop.sv
 rtl/cache/cur_cache_data.sv

@@ -97,6 +97,7 @@ module tb_cache #(
   always #5 clk = !clk;
 
   // Scoreboard state
+  bit              trace;
   longint          cycle;
   int              errors;
   read_t           reads                  [        $];
@@ -412,6 +413,10 @@ module tb_cache #(
     if (!r.enabled && enable_seen < r.accepted && r.hit) begin
       fail($sformatf("read id %0d was served by the cache while it was disabled", r.id));
     end
+    if (trace) begin
+      $display("[%0d] read id %0d line %h len %0d lookup %0d alloc %0d accepted %0d: %s", cycle,
+               r.id, r.line, r.len, r.lookup, r.alloc, r.accepted, r.hit ? "hit" : "miss");
+    end
     scenario_reads++;
     if (r.hit) scenario_hit_reads++;
     else scenario_mem_reads++;
@@ -668,11 +673,13 @@ module tb_cache #(
     cmd = '0;
   endtask
 
+  // Write a pin window; reads queued after this return are accepted after the write
   task automatic set_window(int window, longint unsigned base, int lines, bit enable = 1'b1);
     @(negedge clk);
     ctrl.pin[window].base   = (AddrW - 6)'(base);
     ctrl.pin[window].lines  = lines;
     ctrl.pin[window].enable = enable;
+    @(negedge clk);
   endtask
 
   // Clear the counters while idle, so that the testbench counts stay exact
@@ -1407,7 +1414,8 @@ module tb_cache #(
     rst_n = 1'b0;
     if (!$value$plusargs("scenario=%s", which)) which = "all";
     if (!$value$plusargs("reads=%d", count)) count = 4000;
-    ran = 1'b0;
+    trace = $test$plusargs("trace");
+    ran   = 1'b0;
     if (which == "all" || which == "queued_hit_pinned") begin
       scenario_queued_hit_pinned();
       ran = 1'b1;
