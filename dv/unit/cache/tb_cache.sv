@@ -135,6 +135,7 @@ module tb_cache #(
   longint unsigned mem_r_version;
 
   // Stimulus knobs
+  int              id_span;
   int              ar_gap_pct;
   int              mem_ar_ready_pct;
   int              mem_r_gap_pct;
@@ -201,12 +202,12 @@ module tb_cache #(
     return data;
   endfunction
 
-  // Pick a free read ID, or -1
+  // Pick a free read ID below id_span, or -1; a small span reuses IDs at once
   function automatic int free_id();
     int start;
-    start = $urandom_range(Ids - 1, 0);
-    for (int k = 0; k < Ids; k++) begin
-      if (!read_of_id.exists((start + k) % Ids)) return (start + k) % Ids;
+    start = $urandom_range(id_span - 1, 0);
+    for (int k = 0; k < id_span; k++) begin
+      if (!read_of_id.exists((start + k) % id_span)) return (start + k) % id_span;
     end
     return -1;
   endfunction
@@ -750,6 +751,7 @@ module tb_cache #(
 
   // Default timing of every bus
   task automatic default_timing();
+    id_span = Ids;
     ar_gap_pct = 20;
     mem_ar_ready_pct = 80;
     mem_r_gap_pct = 10;
@@ -1349,6 +1351,8 @@ module tb_cache #(
         mem_latency_max = mem_latency_min + $urandom_range(200, 0);
         span = Lines / 4 << $urandom_range(3, 0);
         cold_pct = $urandom_range(2, 0) * 8;
+        id_span = 4 << 2 * $urandom_range(3, 0);
+        mem_newest_first = $urandom_range(3, 0) == 0;
       end
       pick = $urandom_range(99, 0);
       base = pick >= cold_pct ? hot + $urandom_range(span - 1, 0) :
