@@ -98,6 +98,7 @@ module tb_cache #(
 
   // Scoreboard state
   bit              trace;
+  int              scenarios_run;
   longint          cycle;
   int              errors;
   read_t           reads                  [        $];
@@ -490,6 +491,14 @@ module tb_cache #(
                  mem_req.ar.len,
                  reads[h].line << 6,
                  reads[h].len
+                 ));
+          end
+          if (reads[h].lookup && reads[h].enabled && cycle - reads[h].accepted < reads[h].len) begin
+            fail($sformatf(
+                 "read id %0d of %0d lines reached memory %0d cycles after its AR",
+                 id,
+                 reads[h].len + 1,
+                 cycle - reads[h].accepted
                  ));
           end
           reads[h].to_memory = 1'b1;
@@ -1403,11 +1412,339 @@ module tb_cache #(
     end_scenario();
   endtask
 
+  // Murphi counterexamples, each replayed at the cache's ports
+
+  // A beat of a read that does not own a pending line must not fill it or free it. Read B of X
+  // allocates nothing and holds old data, X is written and snooped, read A of X then allocates
+  // it; B's beat returns first, with OKAY or SLVERR, and A's beat fills X. The second half runs
+  // with three ways of every set pinned, where a read of Z in X's set must find no way.
+  task automatic scenario_cex_fill_owner();
+    start_scenario("cache_unit_cex_fill_owner");
+    for (int round = 0; round < 32; round++) begin
+      longint unsigned line_x;
+      longint unsigned line_z;
+      int              owner;
+      int              other;
+      if (round == 16) begin
+        invalidate(1'b0);
+        pin_three_ways(region(1));
+      end
+      line_x = region(2) + (round * 3) % Sets;
+      line_z = region(3) + (round * 3) % Sets;
+      other = push_read(line_x, 0, ExpectMiss, 1'b1, 1'b0, -1, 1'b1,
+                        round % 2 ? AxiRespSlverr : AxiRespOkay);
+      wait_memory(other);
+      write_lines(line_x, 0);
+      while (write_queue.size() != 0 || snoop_busy) @(negedge clk);
+      owner = push_read(line_x, 0, ExpectMiss, 1'b1, 1'b1, -1, 1'b1, AxiRespOkay);
+      wait_memory(owner);
+      reads[other].hold = 1'b0;
+      wait_read(other);
+      read_now(line_z, 0, ExpectMiss);
+      reads[owner].hold = 1'b0;
+      wait_read(owner);
+      read_now(line_x, 0, ExpectHit);
+      read_now(line_z, 0, round < 16 ? ExpectHit : ExpectMiss);
+    end
+    end_scenario();
+  endtask
+
+  // A line filled from memory after its write was issued and before it landed must not survive
+  // the write's response, whether its fill ended before the snoop or was still in flight
+  task automatic scenario_cex_snoop_at_response();
+    start_scenario("cache_unit_cex_snoop_at_response");
+    for (int round = 0; round < 32; round++) begin
+      longint unsigned line;
+      int              first;
+      line  = region(2) + round;
+      first = push_read(line, 0, ExpectMiss, 1'b1, 1'b1, -1, round % 2);
+      wait_memory(first);
+      if (round % 2 == 0) wait_read(first);
+      write_lines(line, 0);
+      while (write_queue.size() != 0 || snoop_busy) @(negedge clk);
+      reads[first].hold = 1'b0;
+      wait_idle();
+      read_now(line, 0, ExpectMiss);
+      read_now(line, 0, ExpectHit);
+    end
+    end_scenario();
+  endtask
+
+  // A snoop during a long burst's lookup, before its AR leaves, of a line the burst has not yet
+  // looked up; the memory read must come after the line's lookup, so the line is new or dropped.
+  // The monitor fails a looked-up miss whose AR leaves before its last line can be looked up.
+  task automatic scenario_cex_memory_before_lookup();
+    start_scenario("cache_unit_cex_memory_before_lookup");
+    mem_ar_ready_pct = 100;
+    mem_latency_min  = 1;
+    mem_latency_max  = 4;
+    for (int round = 0; round < 32; round++) begin
+      longint unsigned base;
+      longint unsigned line;
+      int              handle;
+      invalidate(1'b0);
+      base   = region(2) + round * PageLines;
+      line   = base + PageLines - 1 - (round % 8) * 4;
+      handle = push_read(base, PageLines - 1, ExpectMiss);
+      while (reads[handle].accepted < 0) @(negedge clk);
+      repeat (round % 16) @(negedge clk);
+      write_lines(line, 0);
+      wait_idle();
+      read_now(line, 0);
+      read_now(base, PageLines - 1);
+    end
+    end_scenario();
+  endtask
+
+  task automatic scenario_cex_queued_hit_victim();
+    int filler[$];
+    int late;
+    start_scenario("cache_unit_cex_queued_hit_victim");
+    late = 0;
+    pin_three_ways(region(1));
+    for (int round = 0; round < 4; round++) begin
+      longint unsigned row_a;
+      longint unsigned row_b;
+      row_a = region(2) + round * Lines;
+      row_b = region(3) + round * Lines;
+      read_now(row_a, PageLines - 1);
+      read_now(row_a, PageLines - 1, ExpectHit);
+      filler.delete();
+      hold_filler(region(5) + round * 16 * PageLines, 8, filler);
+      mem_r_gap_pct = 0;
+      mem_latency_min = 1;
+      mem_latency_max = 3;
+      mem_newest_first = 1'b1;
+      release_reads(filler);
+      for (int k = 0; k < 3; k++) void'(push_read(row_a, PageLines - 1, ExpectHit));
+      mark(row_a, push_read(row_b, PageLines - 1, ExpectMiss));
+      wait_idle();
+      late += marked_beats;
+      mark(0);
+      marked_beats = 0;
+      default_timing();
+    end
+    $display("%s: %0d hit beats of row A after row B's first fill", scenario, late);
+    if (late == 0) fail("no hit was waiting when row B filled");
+    end_scenario();
+  endtask
+
+  // An invalid way with hits waiting on it is taken by the next miss of its set. Row A holds
+  // the first half of a page's sets, with pending lines in their other three ways, and hits on
+  // row H in the other half make A's hits wait. A is invalidated once its first hit beat is out,
+  // and row B then misses on A's sets with a fast fill.
+  task automatic scenario_cex_queued_hit_invalidated();
+    int filler[$];
+    int held  [$];
+    int late;
+    start_scenario("cache_unit_cex_queued_hit_invalidated");
+    late = 0;
+    for (int round = 0; round < 8; round++) begin
+      longint unsigned row_a;
+      longint unsigned row_b;
+      longint unsigned row_h;
+      int              first_a;
+      int              row_b_read;
+      invalidate(1'b0);
+      row_a = region(2) + round * Lines;
+      row_b = region(3) + round * Lines;
+      row_h = region(4) + round * Lines + PageLines / 2;
+      read_now(row_a, PageLines / 2 - 1, ExpectMiss);
+      read_now(row_h, PageLines / 2 - 1, ExpectMiss);
+      held.delete();
+      for (int w = 0; w < 3; w++) begin
+        held.push_back(
+            push_read(
+            region(6 + w) + round * Lines, PageLines / 2 - 1, ExpectMiss, 1'b1, 1'b1, -1, 1'b1));
+      end
+      foreach (held[k]) wait_memory(held[k]);
+      filler.delete();
+      hold_filler(region(11) + round * 16 * PageLines, 8, filler);
+      mem_r_gap_pct = 0;
+      mem_latency_min = 1;
+      mem_latency_max = 3;
+      mem_newest_first = 1'b1;
+      release_reads(filler);
+      for (int k = 0; k < 4; k++) void'(push_read(row_h, PageLines / 2 - 1, ExpectHit));
+      first_a = push_read(row_a, PageLines / 2 - 1, ExpectHit);
+      for (int k = 0; k < 2; k++) void'(push_read(row_a, PageLines / 2 - 1));
+      while (reads[first_a].beats == 0) @(negedge clk);
+      invalidate();
+      row_b_read = push_read(row_b, PageLines / 2 - 1, ExpectMiss);
+      mark(row_a, row_b_read);
+      wait_read(row_b_read);
+      release_reads(held);
+      wait_idle();
+      late += marked_beats;
+      mark(0);
+      marked_beats = 0;
+      default_timing();
+    end
+    $display("%s: %0d hit beats of row A after row B's first fill", scenario, late);
+    if (late == 0) fail("no hit was waiting when row B filled");
+    end_scenario();
+  endtask
+
+  // Pinned lines must outlive any stream of unpinned lines through their sets
+
+  // A hit on X and, in the next cycle, a miss of Z in X's set with X's way the pseudo-LRU victim
+  // before the hit: the miss must see the hit, take another way and leave X's data for the hit
+  task automatic scenario_cex_forwarding();
+    int filler[$];
+    start_scenario("cache_unit_cex_forwarding");
+    ar_gap_pct = 0;
+    mem_ar_ready_pct = 100;
+
+    // Two misses of one line a cycle apart allocate it once
+    for (int round = 0; round < 4; round++) begin
+      invalidate(1'b0);
+      for (int w = 0; w < 3; w++)
+      read_now(region(2 + w) + round * Lines, PageLines - 1, ExpectMiss);
+      for (int s = 0; s < PageLines; s++) begin
+        void'(push_read(region(5) + round * Lines + s, 0, ExpectMiss));
+        void'(push_read(region(5) + round * Lines + s, 0));
+      end
+      wait_idle();
+      for (int w = 0; w < 3; w++) read_now(region(2 + w) + round * Lines, PageLines - 1, ExpectHit);
+      read_now(region(5) + round * Lines, PageLines - 1, ExpectHit);
+    end
+
+    // Ways 0 to 3 filled in order leave way 0 the victim; a hit on it moves the victim to way 2
+    for (int round = 0; round < 4; round++) begin
+      longint unsigned row[4];
+      longint unsigned row_z;
+      invalidate(1'b0);
+      for (int w = 0; w < 4; w++) begin
+        row[w] = region(6 + w) + round * Lines;
+        read_now(row[w], PageLines - 1, ExpectMiss);
+      end
+      row_z = region(10) + round * Lines;
+      filler.delete();
+      hold_filler(region(11) + round * 16 * PageLines, 8, filler);
+      mem_r_gap_pct = 0;
+      mem_latency_min = 1;
+      mem_latency_max = 2;
+      mem_newest_first = 1'b1;
+      release_reads(filler);
+      for (int s = 0; s < PageLines; s++) begin
+        void'(push_read(row[0] + s, 0, ExpectHit));
+        void'(push_read(row_z + s, 0, ExpectMiss));
+      end
+      wait_idle();
+      default_timing();
+      ar_gap_pct = 0;
+      mem_ar_ready_pct = 100;
+      for (int w = 0; w < 4; w++) if (w != 2) read_now(row[w], PageLines - 1, ExpectHit);
+      read_now(row_z, PageLines - 1, ExpectHit);
+      read_now(row[2], PageLines - 1, ExpectMiss);
+    end
+    end_scenario();
+  endtask
+
+  // A snoop or an invalidate a few cycles after a one-line read is accepted must drop the read's
+  // allocation while it is still in the lookup pipeline; memory holds the read's old data until
+  // the snoop or invalidate is done
+  task automatic scenario_cex_snoop_in_pipeline();
+    int stale_before;
+    start_scenario("cache_unit_cex_snoop_in_pipeline");
+    ar_gap_pct = 0;
+    mem_ar_ready_pct = 100;
+    mem_latency_min = 0;
+    mem_latency_max = 0;
+    stale_before = scenario_stale_fills;
+    for (int round = 0; round < 120; round++) begin
+      longint unsigned line;
+      int              handle;
+      line   = region(2) + round;
+      handle = push_read(line, 0, ExpectMiss, 1'b1, 1'b1, -1, 1'b1);
+      while (reads[handle].accepted < 0) @(negedge clk);
+      repeat (round % 12) @(negedge clk);
+      if (round / 12 % 2 == 0) begin
+        write_lines(line, 0);
+        while (write_queue.size() != 0 || snoop_busy) @(negedge clk);
+      end else begin
+        gen++;
+        pulse(1'b1, 1'b0, 1'b0);
+      end
+      wait_memory(handle);
+      reads[handle].hold = 1'b0;
+      wait_idle();
+      read_now(line, 0);
+    end
+    if (scenario_stale_fills == stale_before) fail("no fill was older than a completed write");
+    end_scenario();
+  endtask
+
+  task automatic scenario_cex_drop();
+    start_scenario("cache_unit_cex_drop");
+    for (int round = 0; round < 32; round++) begin
+      longint unsigned line;
+      int              owner;
+      line  = region(2) + round;
+      owner = push_read(line, 0, ExpectMiss, 1'b1, 1'b1, -1, 1'b1);
+      wait_memory(owner);
+      if (round % 2 == 0) begin
+        write_lines(line, 0);
+        while (write_queue.size() != 0 || snoop_busy) @(negedge clk);
+      end else begin
+        invalidate();
+      end
+      reads[owner].hold = 1'b0;
+      wait_read(owner);
+      read_now(line, 0, ExpectMiss);
+    end
+    end_scenario();
+  endtask
+
+  // A set never has four pinned ways: the fourth window line is allocated unpinned and counted,
+  // and a stream through the set replaces only that line
+  task automatic scenario_cex_pin_limit();
+    start_scenario("cache_unit_cex_pin_limit");
+    set_window(0, region(1), 4 * Sets);
+    read_pages(region(1), 4 * Sets, ExpectMiss);
+    check_counters(Sets);
+    read_pages(region(2), Sets, ExpectMiss);
+    wait_idle();
+    read_pages(region(1), 3 * Sets, ExpectHit);
+    read_pages(region(1) + 3 * Sets, Sets, ExpectMiss);
+    end_scenario();
+  endtask
+
+
+  task automatic scenario_cex_pending_victim();
+    start_scenario("cache_unit_cex_pending_victim");
+    pin_three_ways(region(1));
+    for (int round = 0; round < 16; round++) begin
+      longint unsigned line_x;
+      longint unsigned line_z;
+      int              owner;
+      line_x = region(2) + (round * 5) % Sets;
+      line_z = region(3) + (round * 5) % Sets;
+      owner  = push_read(line_x, 0, ExpectMiss, 1'b1, 1'b1, -1, 1'b1);
+      wait_memory(owner);
+      read_now(line_z, 0, ExpectMiss);
+      reads[owner].hold = 1'b0;
+      wait_read(owner);
+      read_now(line_x, 0, ExpectHit);
+      read_now(line_z, 0, ExpectMiss);
+    end
+    end_scenario();
+  endtask
+
+  // Two misses of one line a cycle apart allocate it once
+
+  // A scenario runs when named, under all, or under cex when it replays a counterexample
+  function automatic bit selected(string which, string name);
+    bit chosen;
+    chosen = which == "all" || which == name || (which == "cex" && name.substr(0, 3) == "cex_");
+    if (chosen) scenarios_run++;
+    return chosen;
+  endfunction
+
   // Run the scenarios named by +scenario (all when absent)
   initial begin
     string which;
     int    count;
-    bit    ran;
     cycle = 0;
     errors = 0;
     gen = 0;
@@ -1419,32 +1756,24 @@ module tb_cache #(
     if (!$value$plusargs("scenario=%s", which)) which = "all";
     if (!$value$plusargs("reads=%d", count)) count = 4000;
     trace = $test$plusargs("trace");
-    ran   = 1'b0;
-    if (which == "all" || which == "queued_hit_pinned") begin
-      scenario_queued_hit_pinned();
-      ran = 1'b1;
-    end
-    if (which == "all" || which == "duplicate_slverr") begin
-      scenario_duplicate_slverr();
-      ran = 1'b1;
-    end
-    if (which == "all" || which == "back_to_back") begin
-      scenario_back_to_back();
-      ran = 1'b1;
-    end
-    if (which == "all" || which == "snoop") begin
-      scenario_snoop();
-      ran = 1'b1;
-    end
-    if (which == "all" || which == "commands") begin
-      scenario_commands();
-      ran = 1'b1;
-    end
-    if (which == "all" || which == "random") begin
-      scenario_random(count);
-      ran = 1'b1;
-    end
-    if (!ran) begin
+    scenarios_run = 0;
+    if (selected(which, "queued_hit_pinned")) scenario_queued_hit_pinned();
+    if (selected(which, "duplicate_slverr")) scenario_duplicate_slverr();
+    if (selected(which, "back_to_back")) scenario_back_to_back();
+    if (selected(which, "snoop")) scenario_snoop();
+    if (selected(which, "commands")) scenario_commands();
+    if (selected(which, "random")) scenario_random(count);
+    if (selected(which, "cex_fill_owner")) scenario_cex_fill_owner();
+    if (selected(which, "cex_snoop_at_response")) scenario_cex_snoop_at_response();
+    if (selected(which, "cex_memory_before_lookup")) scenario_cex_memory_before_lookup();
+    if (selected(which, "cex_queued_hit_invalidated")) scenario_cex_queued_hit_invalidated();
+    if (selected(which, "cex_queued_hit_victim")) scenario_cex_queued_hit_victim();
+    if (selected(which, "cex_forwarding")) scenario_cex_forwarding();
+    if (selected(which, "cex_snoop_in_pipeline")) scenario_cex_snoop_in_pipeline();
+    if (selected(which, "cex_drop")) scenario_cex_drop();
+    if (selected(which, "cex_pending_victim")) scenario_cex_pending_victim();
+    if (selected(which, "cex_pin_limit")) scenario_cex_pin_limit();
+    if (scenarios_run == 0) begin
       $error("no scenario named %s", which);
       errors++;
     end

@@ -3,7 +3,15 @@
 // This model stands in for the RTL so that dv/unit/cache/faults/run.sh can show that each
 // scenario of the cache unit testbench fails on the fault it targets. It is untimed beyond one
 // line a cycle, never synthesized and never part of a build. Each FAULT_ define plants one bug:
-//   FAULT_QUEUED         victim choice ignores hits waiting to read a way
+//   FAULT_QUEUED         a valid way with hits waiting to read it can be a victim
+//   FAULT_INVALID_REUSE  an invalid way with hits waiting to read it is reused
+//   FAULT_PENDING_VICTIM a pending way can be a victim
+//   FAULT_LATE_HIT       a hit's pseudo-LRU update and wait count reach later lookups late
+//   FAULT_PIPELINE       snoops and invalidates skip allocations for six cycles
+//   FAULT_EARLY_AR       a miss goes to memory at acceptance, before its lookup
+//   FAULT_DROP           the owner's fill of a dropped line validates it
+//   FAULT_PIN_LIMIT      all four ways of a set can be pinned
+//   FAULT_SNOOP_VALID    a snoop leaves valid lines valid
 //   FAULT_OWNER          a fill is keyed on the line, so any read's beat changes a pending line
 //   FAULT_FORWARD        an allocation is not seen by lookups for three cycles
 //   FAULT_SNOOP_PENDING  a snoop leaves pending lines undropped
@@ -52,6 +60,7 @@ module cur_cache #(
     row_ar_t   ar;
     cache_ar_t side;
     int        left;
+    bit        sent;
   } lookup_t;
 
   // Hit beat waiting for its data read
@@ -61,6 +70,13 @@ module cur_cache #(
     int way;
     bit last;
   } hit_t;
+
+  // Hit whose pseudo-LRU update and wait count are late
+  typedef struct {
+    int set;
+    int way;
+    int delay;
+  } late_hit_t;
 
   // Allocation on its way to the line state
   typedef struct {
@@ -85,11 +101,13 @@ module cur_cache #(
 
   // Pseudo-LRU bits: [2] root, 1 points to ways 2 and 3; [1] 1 points to way 1; [0] to way 3
   bit [2:0]            plru      [Sets];
+  int                  immune    [Sets][CacheWays];
 
   lookup_t             lookups   [$];
   hit_t                hits      [$];
   row_ar_t             misses    [$];
   alloc_t              delayed   [$];
+  late_hit_t           late_hits [$];
   longint unsigned     next_line [int][$];
   int                  snoop_left;
   bit                  snoop_busy;
@@ -151,7 +169,11 @@ module cur_cache #(
   endfunction
 
   function automatic bit candidate(int set, int w);
+`ifdef FAULT_PENDING_VICTIM
+    return (valid[set][w] || pending[set][w]) && !reserved[set][w]
+`else
     return valid[set][w] && !pending[set][w] && !reserved[set][w]
+`endif
 `ifndef FAULT_QUEUED
         && waiting[set][w] == 0
 `endif
@@ -177,7 +199,7 @@ module cur_cache #(
     int w;
     for (w = 0; w < CacheWays; w++) begin
       if (!valid[set][w] && !pending[set][w] && !reserved[set][w]
-`ifndef FAULT_QUEUED
+`ifndef FAULT_INVALID_REUSE
           && waiting[set][w] == 0
 `endif
           ) return w;
@@ -198,6 +220,9 @@ module cur_cache #(
     owner[a.set][a.way] = a.id;
     pinned[a.set][a.way] = a.pin;
     touch(a.set, a.way);
+`ifdef FAULT_PIPELINE
+    immune[a.set][a.way] = 6;
+`endif
   endfunction
 
   // Look a read up at once, after one cycle a line
@@ -208,7 +233,7 @@ module cur_cache #(
 `else
     if (!ctrl_i.enable || !read.side.lookup) begin
 `endif
-      misses.push_back(read.ar);
+      if (!read.sent) misses.push_back(read.ar);
       return;
     end
     counters.lookups += read.ar.len + 1;
@@ -219,8 +244,11 @@ module cur_cache #(
       line = (read.ar.addr >> 6) + k;
       w = find(line % Sets, line);
       if (w < 0 || !valid[line%Sets][w]) hit = 1'b0;
+`ifndef FAULT_LATE_HIT
       if (w >= 0) touch(line % Sets, w);
+`endif
     end
+    if (read.sent) hit = 1'b0;
     if (hit) begin
 `ifdef FAULT_HITS
       counters.hits++;
@@ -233,7 +261,11 @@ module cur_cache #(
         beat.set = line % Sets;
         beat.way = find(beat.set, line);
         beat.last = k == read.ar.len;
+`ifdef FAULT_LATE_HIT
+        late_hits.push_back('{beat.set, beat.way, 3});
+`else
         waiting[beat.set][beat.way]++;
+`endif
         hits.push_back(beat);
       end
       return;
@@ -261,8 +293,12 @@ module cur_cache #(
       a.way = w;
       a.tag = line;
       a.id  = read.ar.id;
+`ifdef FAULT_PIN_LIMIT
+      a.pin = in_window(line);
+`else
       a.pin = in_window(line) && pins < 3;
       if (in_window(line) && pins >= 3) counters.pin_overflows++;
+`endif
 `ifdef FAULT_FORWARD
       reserved[set][w] = 1'b1;
       valid[set][w] = 1'b0;
@@ -272,7 +308,7 @@ module cur_cache #(
       apply_alloc(a);
 `endif
     end
-    misses.push_back(read.ar);
+    if (!read.sent) misses.push_back(read.ar);
   endfunction
 
   // Apply a memory beat to its pending line
@@ -292,6 +328,8 @@ module cur_cache #(
         pending[set][w] = 1'b0;
 `ifdef FAULT_ERROR
         if (!drop[set][w]) begin
+`elsif FAULT_DROP
+        if (beat.resp == AxiRespOkay) begin
 `else
         if (beat.resp == AxiRespOkay && !drop[set][w]) begin
 `endif
@@ -312,8 +350,10 @@ module cur_cache #(
         pinned[s][w] = 1'b0;
         reserved[s][w] = 1'b0;
         waiting[s][w] = 0;
+        immune[s][w] = 0;
       end
 `endif
+      late_hits.delete();
       lookups.delete();
       hits.delete();
       misses.delete();
@@ -355,6 +395,17 @@ module cur_cache #(
         end
       end
 
+      // Apply late hits and age the allocations that snoops skip
+      for (int k = late_hits.size() - 1; k >= 0; k--) begin
+        late_hits[k].delay = late_hits[k].delay - 1;
+        if (late_hits[k].delay <= 0) begin
+          waiting[late_hits[k].set][late_hits[k].way]++;
+          touch(late_hits[k].set, late_hits[k].way);
+          late_hits.delete(k);
+        end
+      end
+      foreach (immune[s, w]) if (immune[s][w] > 0) immune[s][w]--;
+
       // Snoop a written burst at once when its time is up
       if (snoop_busy && snoop_left == 0) begin
         for (int k = 0; k <= snoop_i.len; k++) begin
@@ -362,8 +413,10 @@ module cur_cache #(
           int              w;
           line = snoop_i.line + k;
           w = find(line % Sets, line);
-          if (w >= 0) begin
+          if (w >= 0 && immune[line%Sets][w] == 0) begin
+`ifndef FAULT_SNOOP_VALID
             valid[line%Sets][w] = 1'b0;
+`endif
 `ifndef FAULT_SNOOP_PENDING
             if (pending[line%Sets][w]) drop[line%Sets][w] = 1'b1;
 `endif
@@ -391,6 +444,19 @@ module cur_cache #(
         read.ar = rob_req_i.ar;
         read.side = rob_ar_side_i;
         read.left = rob_req_i.ar.len + 1;
+        read.sent = 1'b0;
+`ifdef FAULT_EARLY_AR
+        if (ctrl_i.enable && rob_ar_side_i.lookup) begin
+          for (int k = 0; k <= read.ar.len; k++) begin
+            longint unsigned line;
+            int              w;
+            line = (read.ar.addr >> 6) + k;
+            w = find(line % Sets, line);
+            if (w < 0 || !valid[line%Sets][w]) read.sent = 1'b1;
+          end
+          if (read.sent) misses.push_back(read.ar);
+        end
+`endif
         lookups.push_back(read);
       end
 
@@ -398,8 +464,10 @@ module cur_cache #(
 `ifndef FAULT_INVALIDATE
       if (cmd_i.invalidate) begin
         foreach (valid[s, w]) begin
-          valid[s][w] = 1'b0;
-          if (pending[s][w]) drop[s][w] = 1'b1;
+          if (immune[s][w] == 0) begin
+            valid[s][w] = 1'b0;
+            if (pending[s][w]) drop[s][w] = 1'b1;
+          end
         end
       end
 `endif

@@ -14,13 +14,20 @@ LIMIT=${CUR_WALL_LIMIT:-1800}
 OUT=build/dv/cache_faults
 mkdir -p "$CACHE" "$OUT"
 
-# Each fault and the scenario that must catch it
+# Each fault and the scenarios that must catch it
 faults="
-QUEUED cache_unit_queued_hit_pinned
-OWNER cache_unit_duplicate_slverr
-FORWARD cache_unit_back_to_back
-SNOOP_PENDING cache_unit_snoop
+QUEUED cache_unit_queued_hit_pinned cache_unit_cex_queued_hit_victim
+INVALID_REUSE cache_unit_queued_hit_pinned cache_unit_cex_queued_hit_invalidated
+PENDING_VICTIM cache_unit_cex_pending_victim
+OWNER cache_unit_duplicate_slverr cache_unit_cex_fill_owner cache_unit_random
+FORWARD cache_unit_back_to_back cache_unit_cex_forwarding
+LATE_HIT cache_unit_cex_forwarding
+SNOOP_PENDING cache_unit_snoop cache_unit_cex_snoop_at_response cache_unit_cex_drop cache_unit_random
+SNOOP_VALID cache_unit_snoop cache_unit_cex_snoop_at_response
 SLOW_SNOOP cache_unit_snoop
+PIPELINE cache_unit_cex_snoop_in_pipeline
+EARLY_AR cache_unit_cex_memory_before_lookup
+DROP cache_unit_cex_drop cache_unit_random
 INVALIDATE cache_unit_commands
 UNPIN cache_unit_commands
 CLEAR cache_unit_commands
@@ -28,19 +35,20 @@ HITS cache_unit_commands
 DISABLE cache_unit_commands
 NOALLOC cache_unit_commands
 PIN cache_unit_queued_hit_pinned
+PIN_LIMIT cache_unit_cex_pin_limit
 NOWRAP cache_unit_commands
-ERROR cache_unit_duplicate_slverr
+ERROR cache_unit_duplicate_slverr cache_unit_random
 RESET cache_unit_queued_hit_pinned
 PRIORITY cache_unit_queued_hit_pinned
 TAG cache_unit_back_to_back
 "
 
 run() {
-  local name=$1 defines=$2 log=$OUT/$1.log cmd
+  local log=$1 defines=$2 scenario=$3 cmd
   cmd=${SIM_CMD//\{files\}/dv/unit/cache/faults/model.f}
   cmd=${cmd//\{top\}/tb_cache}
   cmd=${cmd//\{defines\}/$defines}
-  cmd=${cmd//\{plusargs\}/+scenario=all +reads=2000}
+  cmd=${cmd//\{plusargs\}/+scenario=$scenario +reads=2000}
   cmd=${cmd//\{seed\}/1}
   cmd=${cmd//\{cache\}/$CACHE}
   timeout "$LIMIT" $cmd >"$log" 2>&1
@@ -48,7 +56,7 @@ run() {
 
 failed=0
 echo "faults: behavioural cache without a fault"
-run clean ""
+run "$OUT/clean.log" "" all
 if grep -q "^PASS" "$OUT/clean.log"; then
   echo "  passes"
 else
@@ -56,19 +64,19 @@ else
   failed=1
 fi
 
-# A fault is caught when its scenario fails and the run does not pass
-while read -r fault scenario; do
+# A fault is caught by a scenario when the scenario, run alone, fails
+while read -r fault scenarios; do
   [ -z "$fault" ] && continue
-  run "$fault" "-D FAULT_$fault"
-  if grep -q "^PASS" "$OUT/$fault.log"; then
-    echo "  $fault: missed"
-    failed=1
-  elif grep -q "^$scenario: FAIL\|ERROR: .*\] $scenario: " "$OUT/$fault.log"; then
-    echo "  $fault: caught by $scenario"
-  else
-    echo "  $fault: failed elsewhere, not in $scenario"
-    failed=1
-  fi
+  for scenario in $scenarios; do
+    log=$OUT/${fault}_${scenario#cache_unit_}.log
+    run "$log" "-D FAULT_$fault" "${scenario#cache_unit_}"
+    if ! grep -q "^PASS" "$log" && grep -q "^$scenario: FAIL\|ERROR: .*\] $scenario: " "$log"; then
+      echo "  $fault: caught by $scenario"
+    else
+      echo "  $fault: not caught by $scenario"
+      failed=1
+    fi
+  done
 done <<<"$faults"
 
 if [ "$failed" -eq 0 ]; then
