@@ -1496,6 +1496,8 @@ module tb_cache #(
     end_scenario();
   endtask
 
+  // Hits wait on the fourth way of pinned sets while a miss of those sets needs a way; the miss
+  // must not take it
   task automatic scenario_cex_queued_hit_victim();
     int filler[$];
     int late;
@@ -1529,16 +1531,53 @@ module tb_cache #(
     end_scenario();
   endtask
 
-  // An invalid way with hits waiting on it is taken by the next miss of its set. Row A holds
-  // the first half of a page's sets, with pending lines in their other three ways, and hits on
-  // row H in the other half make A's hits wait. A is invalidated once its first hit beat is out,
-  // and row B then misses on A's sets with a fast fill.
+  // An invalid way with hits waiting on it must not be taken by the next miss of its set. Row A
+  // is invalidated or snooped once its first hit beat is out, and a miss of A's sets with a fast
+  // fill follows; every hit beat of A must still carry A's data.
   task automatic scenario_cex_queued_hit_invalidated();
     int filler[$];
     int held  [$];
     int late;
     start_scenario("cache_unit_cex_queued_hit_invalidated");
     late = 0;
+
+    // As the counterexample: one valid way a set, a long hit behind memory beats, then the
+    // invalidate or a snoop of the page's last line, and a one-line miss in that line's set
+    for (int round = 0; round < 8; round++) begin
+      longint unsigned row_a;
+      longint unsigned line_z;
+      int              hit;
+      int              miss;
+      invalidate(1'b0);
+      row_a  = region(2) + round * Lines;
+      line_z = region(3) + round * Lines + PageLines - 1;
+      read_now(row_a, PageLines - 1, ExpectMiss);
+      filler.delete();
+      hold_filler(region(11) + round * 16 * PageLines, 8, filler);
+      mem_r_gap_pct = 0;
+      mem_latency_min = 1;
+      mem_latency_max = 2;
+      mem_newest_first = 1'b1;
+      release_reads(filler);
+      hit = push_read(row_a, PageLines - 1, ExpectHit);
+      while (reads[hit].beats == 0) @(negedge clk);
+      if (round % 2 == 0) begin
+        invalidate();
+      end else begin
+        write_lines(row_a + PageLines - 1, 0);
+        while (write_queue.size() != 0 || snoop_busy) @(negedge clk);
+      end
+      miss = push_read(line_z, 0, ExpectMiss);
+      mark(row_a, miss);
+      wait_idle();
+      late += marked_beats;
+      mark(0);
+      marked_beats = 0;
+      default_timing();
+    end
+
+    // Longer waits: row A holds the first half of a page's sets with pending lines in their other
+    // three ways, and hits on row H in the other half of the sets delay A's hits
     for (int round = 0; round < 8; round++) begin
       longint unsigned row_a;
       longint unsigned row_b;
@@ -1580,12 +1619,10 @@ module tb_cache #(
       marked_beats = 0;
       default_timing();
     end
-    $display("%s: %0d hit beats of row A after row B's first fill", scenario, late);
-    if (late == 0) fail("no hit was waiting when row B filled");
+    $display("%s: %0d hit beats of row A after the miss's first fill", scenario, late);
+    if (late == 0) fail("no hit was waiting when the miss filled");
     end_scenario();
   endtask
-
-  // Pinned lines must outlive any stream of unpinned lines through their sets
 
   // A hit on X and, in the next cycle, a miss of Z in X's set with X's way the pseudo-LRU victim
   // before the hit: the miss must see the hit, take another way and leave X's data for the hit
@@ -1642,8 +1679,9 @@ module tb_cache #(
   endtask
 
   // A snoop or an invalidate a few cycles after a one-line read is accepted must drop the read's
-  // allocation while it is still in the lookup pipeline; memory holds the read's old data until
-  // the snoop or invalidate is done
+  // allocation while it is still in the lookup pipeline. Memory holds the read's old data until
+  // the snoop or invalidate is done, and in the last rounds answers at once as in the
+  // counterexample.
   task automatic scenario_cex_snoop_in_pipeline();
     int stale_before;
     start_scenario("cache_unit_cex_snoop_in_pipeline");
@@ -1652,14 +1690,16 @@ module tb_cache #(
     mem_latency_min = 0;
     mem_latency_max = 0;
     stale_before = scenario_stale_fills;
-    for (int round = 0; round < 120; round++) begin
+    for (int round = 0; round < 160; round++) begin
       longint unsigned line;
       int              handle;
+      bit              held;
+      held   = round < 120;
       line   = region(2) + round;
-      handle = push_read(line, 0, ExpectMiss, 1'b1, 1'b1, -1, 1'b1);
+      handle = push_read(line, 0, ExpectMiss, 1'b1, 1'b1, -1, held);
       while (reads[handle].accepted < 0) @(negedge clk);
-      repeat (round % 12) @(negedge clk);
-      if (round / 12 % 2 == 0) begin
+      repeat (held ? round % 12 : round % 5) @(negedge clk);
+      if ((held ? round / 12 : round / 5) % 2 == 0) begin
         write_lines(line, 0);
         while (write_queue.size() != 0 || snoop_busy) @(negedge clk);
       end else begin
@@ -1675,6 +1715,7 @@ module tb_cache #(
     end_scenario();
   endtask
 
+  // The owner's fill of a line dropped by a snoop or an invalidate must leave it invalid
   task automatic scenario_cex_drop();
     start_scenario("cache_unit_cex_drop");
     for (int round = 0; round < 32; round++) begin
@@ -1711,6 +1752,8 @@ module tb_cache #(
   endtask
 
 
+  // A pending way is never a victim: with three ways pinned and the fourth pending, a miss of
+  // another address allocates nothing, and the owner's fill still makes its line valid
   task automatic scenario_cex_pending_victim();
     start_scenario("cache_unit_cex_pending_victim");
     pin_three_ways(region(1));
