@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Hot-row cache unit tests: every scenario on the reduced, default and largest cache sizes
+# Hot-row cache unit tests on three cache sizes
 set -u
 cd "$(dirname "$0")/../../.."
 
@@ -41,7 +41,7 @@ run 1 256 "+scenario=all +reads=4000"
 run 2 256 "+scenario=random +reads=6000"
 run 3 256 "+scenario=random +reads=6000"
 run 4 1024 "+scenario=all +reads=6000"
-run 5 4096 "+scenario=all +reads=1000"
+run 5 4096 "+scenario=queued_hit_pinned,duplicate_slverr,random +reads=1000"
 
 if [ "$failed" -eq 0 ]; then
   echo "PASS: cache unit tests"

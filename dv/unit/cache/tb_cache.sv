@@ -1776,10 +1776,19 @@ module tb_cache #(
 
   // Two misses of one line a cycle apart allocate it once
 
-  // A scenario runs when named, under all, or under cex when it replays a counterexample
+  // A scenario runs when named in the comma-separated list, under all, or under cex when it
+  // replays a counterexample
   function automatic bit selected(string which, string name);
     bit chosen;
-    chosen = which == "all" || which == name || (which == "cex" && name.substr(0, 3) == "cex_");
+    int start;
+    chosen = which == "all" || (which == "cex" && name.substr(0, 3) == "cex_");
+    start  = 0;
+    for (int k = 0; k <= which.len(); k++) begin
+      if (k == which.len() || which[k] == ",") begin
+        if (which.substr(start, k - 1) == name) chosen = 1'b1;
+        start = k + 1;
+      end
+    end
     if (chosen) scenarios_run++;
     return chosen;
   endfunction
