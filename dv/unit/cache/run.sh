@@ -15,17 +15,21 @@ CACHE=${CUR_SIM_CACHE:-build/dv/cache}
 LIMIT=${CUR_WALL_LIMIT:-1800}
 mkdir -p "$CACHE"
 
+# Options for a start from random two-state flop values
+RANDOM_INIT=${CUR_SIM_RANDOM_INIT:-$(sed -n 's/^SIM_RANDOM_INIT *?= *//p' tools/tools.mk)}
+
 failed=0
 run() {
-  local seed=$1 lines=$2 plusargs=$3 log cmd
+  local seed=$1 lines=$2 plusargs=$3 init=${4:-} log cmd
   log=$(mktemp)
-  cmd=${SIM_CMD//\{files\}/dv/unit/cache/cache.f}
+  cmd="$SIM_CMD $init"
+  cmd=${cmd//\{files\}/dv/unit/cache/cache.f}
   cmd=${cmd//\{top\}/tb_cache}
   cmd=${cmd//\{defines\}/-G Lines=$lines}
   cmd=${cmd//\{plusargs\}/$plusargs}
   cmd=${cmd//\{seed\}/$seed}
   cmd=${cmd//\{cache\}/$CACHE}
-  echo "cache: seed $seed, $lines lines, $plusargs"
+  echo "cache: seed $seed, $lines lines, $plusargs${init:+, random start}"
   if timeout "$LIMIT" $cmd >"$log" 2>&1 && grep -q "^PASS" "$log"; then
     grep -E "^cache_unit_[a-z_0-9]+: [0-9]+ reads|^cache_unit_[a-z_0-9]+: (PASS|FAIL)|^PASS" "$log" | sed 's/^/  /'
   else
@@ -42,6 +46,15 @@ run 2 256 "+scenario=random +reads=6000"
 run 3 256 "+scenario=random +reads=6000"
 run 4 1024 "+scenario=all +reads=6000"
 run 5 4096 "+scenario=queued_hit_pinned,duplicate_slverr,random +reads=1000"
+
+# Start the cache from random flop values once
+if [ -z "$RANDOM_INIT" ]; then
+  echo "cache: no random start options"
+  failed=1
+else
+  init=${RANDOM_INIT//\{seed\}/6}
+  run 6 256 "+scenario=queued_hit_pinned,snoop,random +reads=2000" "${init//\{dut\}/cur_cache}"
+fi
 
 if [ "$failed" -eq 0 ]; then
   echo "PASS: cache unit tests"

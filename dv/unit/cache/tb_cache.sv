@@ -26,7 +26,7 @@ module tb_cache #(
     int              len;
     bit              lookup;
     bit              alloc;
-    logic [3:0]      attr;
+    logic [3:0]      ar_cache;
     logic [2:0]      prot;
     int              expect_kind;
     bit              hold;
@@ -106,8 +106,8 @@ module tb_cache #(
   int              ar_queue               [        $];
   burst_t          bursts                 [        $];
   row_r_t          sent                   [int]              [$];
-  int unsigned     line_ver               [longint unsigned];
-  int unsigned     gen;
+  int unsigned     line_version           [longint unsigned];
+  int unsigned     generation;
   longint unsigned line_floor             [longint unsigned];
   longint unsigned global_floor;
   bit              fetched                [longint unsigned] [longint unsigned];
@@ -125,6 +125,7 @@ module tb_cache #(
   longint unsigned mark_line;
   int              marked_beats;
 
+  // Memory read waiting for ARREADY
   bit              mem_ar_waiting;
   row_ar_t         mem_ar_held;
 
@@ -181,7 +182,7 @@ module tb_cache #(
   endfunction
 
   function automatic longint unsigned version_of(longint unsigned line);
-    return {gen, line_ver.exists(line) ? line_ver[line] : 32'd0};
+    return {generation, line_version.exists(line) ? line_version[line] : 32'd0};
   endfunction
 
   function automatic longint unsigned max64(longint unsigned a, longint unsigned b);
@@ -226,7 +227,7 @@ module tb_cache #(
     r.len = len;
     r.lookup = lookup;
     r.alloc = alloc && lookup;
-    r.attr = 4'($urandom);
+    r.ar_cache = 4'($urandom);
     r.prot = 3'($urandom);
     r.expect_kind = expect_kind;
     r.hold = hold;
@@ -264,7 +265,7 @@ module tb_cache #(
           rob_req.ar.len = 8'(reads[handle].len);
           rob_req.ar.size = 3'd6;
           rob_req.ar.burst = AxiBurstIncr;
-          rob_req.ar.cache = reads[handle].attr;
+          rob_req.ar.cache = reads[handle].ar_cache;
           rob_req.ar.prot = reads[handle].prot;
           rob_side.lookup = reads[handle].lookup;
           rob_side.alloc = reads[handle].alloc;
@@ -295,16 +296,18 @@ module tb_cache #(
         end
         if (eligible.size() != 0) begin
           int              pick;
+          int              forced;
           int              resp;
           longint unsigned line;
           pick = mem_newest_first ? eligible[eligible.size()-1] :
               eligible[$urandom_range(eligible.size()-1, 0)];
           line = bursts[pick].line + bursts[pick].beat;
+          forced = -1;
+          if (read_of_id.exists(bursts[pick].id)) begin
+            forced = reads[read_of_id[bursts[pick].id]].force_resp;
+          end
           resp = AxiRespOkay;
-          if (read_of_id.exists(
-                  bursts[pick].id
-              ) && reads[read_of_id[bursts[pick].id]].force_resp >= 0)
-            resp = reads[read_of_id[bursts[pick].id]].force_resp;
+          if (forced >= 0) resp = forced;
           else if ($urandom_range(99, 0) < mem_err_pct)
             resp = $urandom_range(3, 0) == 0 ? AxiRespDecerr : AxiRespSlverr;
           mem_r_line = line;
@@ -337,7 +340,7 @@ module tb_cache #(
         for (int k = 0; k <= w.len; k++) begin
           longint unsigned line;
           line = w.line + k;
-          line_ver[line] = (line_ver.exists(line) ? line_ver[line] : 0) + 1;
+          line_version[line] = (line_version.exists(line) ? line_version[line] : 0) + 1;
           written[k] = version_of(line);
         end
         repeat (w.delay) @(negedge clk);
@@ -483,7 +486,7 @@ module tb_cache #(
           if (reads[h].beats != 0) fail($sformatf("read id %0d hit and went to memory", id));
           if (mem_req.ar.addr !== reads[h].line << 6 || mem_req.ar.len !== 8'(reads[h].len)
               || mem_req.ar.size !== 3'd6 || mem_req.ar.burst !== AxiBurstIncr
-              || mem_req.ar.cache !== reads[h].attr || mem_req.ar.prot !== reads[h].prot) begin
+              || mem_req.ar.cache !== reads[h].ar_cache || mem_req.ar.prot !== reads[h].prot) begin
             fail($sformatf(
                  "read id %0d reached memory changed: addr %h len %0d, sent %h len %0d",
                  id,
@@ -596,7 +599,7 @@ module tb_cache #(
       end
 
       // Raise the floor of every line at an invalidate
-      if (cmd.invalidate) global_floor = {gen, 32'd0};
+      if (cmd.invalidate) global_floor = {generation, 32'd0};
       if (cmd.clear) begin
         tb_lookups   = 0;
         tb_hit_beats = 0;
@@ -663,7 +666,7 @@ module tb_cache #(
   task automatic invalidate(bit other_writer = 1'b1);
     if (other_writer) begin
       @(negedge clk);
-      gen++;
+      generation++;
       repeat ($urandom_range(4, 0)) @(negedge clk);
     end
     pulse(1'b1, 1'b0, 1'b0);
@@ -673,7 +676,7 @@ module tb_cache #(
   task automatic set_enable(bit enable, bit other_writer = 1'b1);
     if (!enable && other_writer) begin
       @(negedge clk);
-      gen++;
+      generation++;
       repeat ($urandom_range(4, 0)) @(negedge clk);
     end
     @(negedge clk);
@@ -744,8 +747,8 @@ module tb_cache #(
     mem_r_taken = 1'b0;
     mem_ar_waiting = 1'b0;
     mem_stall_run = 0;
-    gen++;
-    global_floor = {gen, 32'd0};
+    generation++;
+    global_floor = {generation, 32'd0};
     tb_lookups   = 0;
     tb_hit_beats = 0;
     tb_rob_beats = 0;
@@ -1317,7 +1320,7 @@ module tb_cache #(
         pulse(1'b0, 1'b0, 1'b1);
         counts_exact = 1'b0;
       end else if (action == 8) begin
-        gen++;
+        generation++;
         pulse(1'b1, 1'b1, 1'b1);
         counts_exact = 1'b0;
       end else if (action == 9) begin
@@ -1703,7 +1706,7 @@ module tb_cache #(
         write_lines(line, 0);
         while (write_queue.size() != 0 || snoop_busy) @(negedge clk);
       end else begin
-        gen++;
+        generation++;
         pulse(1'b1, 1'b0, 1'b0);
       end
       wait_memory(handle);
@@ -1799,12 +1802,15 @@ module tb_cache #(
     int    count;
     cycle = 0;
     errors = 0;
-    gen = 0;
+    generation = 0;
     reset_count = 0;
     enable_seen = -1;
     scenario = "setup";
     scenario_start = 0;
-    rst_n = 1'b0;
+
+    // Start reset with a falling edge, which a two-state random start would otherwise lack
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     if (!$value$plusargs("scenario=%s", which)) which = "all";
     if (!$value$plusargs("reads=%d", count)) count = 4000;
     trace = $test$plusargs("trace");
