@@ -98,6 +98,7 @@ module tb_cache #(
 
   // Scoreboard state
   bit              trace;
+  bit              reset_noted;
   int              scenarios_run;
   longint          cycle;
   int              errors;
@@ -434,6 +435,16 @@ module tb_cache #(
       fail($sformatf("watchdog: no end after %0d cycles", ScenarioCycles));
       $finish;
     end
+    // The memory side is the block's row port, which starts and accepts no transfer in reset
+    if (!rst_n && (mem_req.ar_valid !== 1'b0 || mem_req.r_ready !== 1'b0)) begin
+      if (!reset_noted) begin
+        fail($sformatf("row port in reset: ARVALID %b, RREADY %b", mem_req.ar_valid, mem_req.r_ready
+             ));
+      end
+      reset_noted = 1'b1;
+    end
+    if (rst_n) reset_noted = 1'b0;
+
     if (rst_n) begin
       if (ctrl.enable) enable_seen = cycle;
 

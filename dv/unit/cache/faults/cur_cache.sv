@@ -141,6 +141,10 @@ module cur_cache #(
       rob_rsp_o.r_valid = mem_rsp_i.r_valid;
       rob_rsp_o.r = mem_rsp_i.r;
     end
+    if (!rst_ni) begin
+      rob_rsp_o = '0;
+      mem_req_o = '0;
+    end
   end
 
   function automatic bit in_window(longint unsigned line);
