@@ -1766,6 +1766,22 @@ module tb_cache #(
   endtask
 
 
+  // Three pinned ways of every set and a valid fourth: a stream of allocating misses takes only
+  // the fourth way, and the pinned lines still hit with no memory read
+  task automatic scenario_cex_pinned_victim();
+    start_scenario("cache_unit_cex_pinned_victim");
+    pin_three_ways(region(1));
+    set_window(0, region(1), 3 * Sets, 1'b0);
+    read_pages(region(2), Sets, ExpectMiss);
+    wait_idle();
+    for (int round = 0; round < 6; round++) begin
+      read_pages(region(3) + round * Lines, Sets, ExpectMiss);
+      wait_idle();
+    end
+    read_pages(region(1), 3 * Sets, ExpectHit);
+    end_scenario();
+  endtask
+
   // A pending way is never a victim: with three ways pinned and the fourth pending, a miss of
   // another address allocates nothing, and the owner's fill still makes its line valid
   task automatic scenario_cex_pending_victim();
@@ -1842,6 +1858,7 @@ module tb_cache #(
     if (selected(which, "cex_drop")) scenario_cex_drop();
     if (selected(which, "cex_pending_victim")) scenario_cex_pending_victim();
     if (selected(which, "cex_pin_limit")) scenario_cex_pin_limit();
+    if (selected(which, "cex_pinned_victim")) scenario_cex_pinned_victim();
     if (scenarios_run == 0) begin
       $error("no scenario named %s", which);
       errors++;

@@ -34,7 +34,7 @@ CLEAR cache_unit_commands
 HITS cache_unit_commands
 DISABLE cache_unit_commands
 NOALLOC cache_unit_commands
-PIN cache_unit_queued_hit_pinned
+PIN cache_unit_queued_hit_pinned cache_unit_cex_pinned_victim
 PIN_LIMIT cache_unit_cex_pin_limit
 NOWRAP cache_unit_commands
 ERROR cache_unit_duplicate_slverr cache_unit_random
