@@ -1804,8 +1804,6 @@ module tb_cache #(
     end_scenario();
   endtask
 
-  // Two misses of one line a cycle apart allocate it once
-
   // A scenario runs when named in the comma-separated list, under all, or under cex when it
   // replays a counterexample
   function automatic bit selected(string which, string name);
