@@ -31,7 +31,8 @@ run() {
   cmd=${cmd//\{cache\}/$CACHE}
   echo "cache: seed $seed, $lines lines, $plusargs${init:+, random start}"
   if timeout "$LIMIT" $cmd >"$log" 2>&1 && grep -q "^PASS" "$log"; then
-    grep -E "^cache_unit_[a-z_0-9]+: [0-9]+ reads|^cache_unit_[a-z_0-9]+: (PASS|FAIL)|^PASS" "$log" | sed 's/^/  /'
+    grep -E "^cache_unit_[a-z_0-9]+: [0-9]+ (reads|hit beats of row A)|^cache_unit_[a-z_0-9]+: (PASS|FAIL)|^PASS" \
+      "$log" | sed 's/^/  /'
   else
     grep -vE "^ +Time:" "$log" | grep -E "^cache_unit|ERROR|FAIL|Error|error" | head -40
     grep -vE "^ +Time:" "$log" | tail -5

@@ -14,6 +14,7 @@ module tb_cache #(
   localparam longint ScenarioCycles = 600_000;
   localparam int unsigned SnoopSlack = 8;
   localparam int unsigned StarveCycles = 256;
+  localparam int unsigned CrowdReads = 48;
 
   localparam int ExpectAny = 0;
   localparam int ExpectHit = 1;
@@ -120,8 +121,9 @@ module tb_cache #(
   int              reset_count;
   longint          enable_seen;
 
-  // Hit beats of one row after a marked event
+  // Hit beats of one row after a marked event, from reads queued before mark_before
   int              mark_read;
+  int              mark_before;
   longint          mark_cycle;
   longint unsigned mark_line;
   int              marked_beats;
@@ -578,7 +580,9 @@ module tb_cache #(
                      ));
               end
             end
-            if (mark_cycle >= 0 && cycle > mark_cycle && reads[h].line == mark_line) marked_beats++;
+            if (mark_cycle >= 0 && cycle > mark_cycle && reads[h].line == mark_line
+                && h < mark_before)
+              marked_beats++;
             tb_hit_beats++;
             scenario_hit_beats++;
           end
@@ -784,11 +788,13 @@ module tb_cache #(
     mem_newest_first = 1'b0;
   endtask
 
-  // Count hit beats of a row after an event
-  task automatic mark(longint unsigned line, int read = -1);
-    mark_line  = line;
-    mark_read  = read;
-    mark_cycle = read >= 0 ? -1 : cycle;
+  // Count hit beats of a row after an event, or after the first memory beat of a read. Only
+  // reads pushed before that read, or before the handle limit when given, are counted.
+  task automatic mark(longint unsigned line, int read = -1, int limit = -1);
+    mark_line   = line;
+    mark_read   = read;
+    mark_before = limit >= 0 ? limit : read >= 0 ? read : reads.size();
+    mark_cycle  = read >= 0 ? -1 : cycle;
   endtask
 
   // Start a scenario from reset with the cache enabled
@@ -842,13 +848,21 @@ module tb_cache #(
     check_counters(0);
   endtask
 
-  // Hold lookup-free reads at memory, so that their beats crowd the R path once released
-  task automatic hold_filler(longint unsigned base, int reads, ref int handles[$]);
-    for (int k = 0; k < reads; k++) begin
+  // Hold lookup-free page reads at memory, then release them with no gaps. Memory beats then
+  // fill the R path for CrowdReads pages, so every hit beat waits out the cache's arbitration
+  // bound, whatever it is, and a competing fill lands while earlier hits are still queued.
+  task automatic crowd_memory(longint unsigned base, ref int handles[$]);
+    handles.delete();
+    for (int k = 0; k < CrowdReads; k++) begin
       handles.push_back(push_read(
                         base + k * PageLines, PageLines - 1, ExpectMiss, 1'b0, 1'b0, -1, 1'b1));
     end
     foreach (handles[k]) wait_memory(handles[k]);
+    mem_r_gap_pct = 0;
+    mem_latency_min = 1;
+    mem_latency_max = 3;
+    mem_newest_first = 1'b1;
+    release_reads(handles);
   endtask
 
   task automatic release_reads(ref int handles[$]);
@@ -904,19 +918,18 @@ module tb_cache #(
       row_b = region(4) + round * Lines + page * PageLines;
       read_now(row_a, PageLines - 1);
       read_now(row_a, PageLines - 1, ExpectHit);
-      filler.delete();
-      hold_filler(region(5) + round * 16 * PageLines, 8, filler);
-      mem_r_gap_pct = 0;
-      mem_latency_min = 1;
-      mem_latency_max = 3;
-      mem_newest_first = 1'b1;
-      release_reads(filler);
-      for (int w = 0; w < 3; w++)
-      void'(push_read(window + w * Sets + page * PageLines, PageLines - 1, ExpectHit));
-      void'(push_read(row_a, PageLines - 1, ExpectHit));
+      crowd_memory(region(5) + round * CrowdReads * PageLines, filler);
       void'(push_read(row_a, PageLines - 1, ExpectHit));
       mark(row_a, push_read(row_b, PageLines - 1, ExpectMiss));
+
+      // Queue more hits behind the miss; row A may since have lost sets to row B
+      for (int w = 0; w < 3; w++)
+      void'(push_read(window + w * Sets + page * PageLines, PageLines - 1, ExpectHit));
+      void'(push_read(row_a, PageLines - 1));
       wait_idle();
+      $display("%s: round %0d, %0d hit beats of row A after row B's first fill", scenario, round,
+               marked_beats);
+      if (marked_beats == 0) fail("no hit of row A left after row B's first fill");
       pinned_late += marked_beats;
       marked_beats = 0;
       default_timing();
@@ -946,18 +959,13 @@ module tb_cache #(
             region(8 + w) + page * PageLines, PageLines - 1, ExpectMiss, 1'b1, 1'b1, -1, 1'b1));
       end
       foreach (held[k]) wait_memory(held[k]);
-      filler.delete();
-      hold_filler(region(11), 8, filler);
-      mem_r_gap_pct = 0;
-      mem_latency_min = 1;
-      mem_latency_max = 3;
-      mem_newest_first = 1'b1;
-      release_reads(filler);
+      crowd_memory(region(11), filler);
 
       // Invalidate or snoop row A while its hits are queued and row B is looked up
-      for (int k = 0; k < 4; k++) void'(push_read(row_a, PageLines - 1));
+      for (int k = 0; k < 2; k++) void'(push_read(row_a, PageLines - 1));
       row_b_read = push_read(row_b, PageLines - 1, ExpectMiss);
       while (reads[row_b_read].accepted < 0) @(negedge clk);
+      mark(row_a, row_b_read);
       repeat ($urandom_range(48, 0)) @(negedge clk);
       if (round % 2 == 0) begin
         invalidate();
@@ -965,12 +973,19 @@ module tb_cache #(
         write_lines(row_a, PageLines - 1);
         while (write_queue.size() != 0 || snoop_busy) @(negedge clk);
       end
-      mark(row_a);
+
+      // Count only hit beats after both the drop and row B's first fill
+      if (mark_cycle >= 0) begin
+        mark(row_a, -1, row_b_read);
+        marked_beats = 0;
+      end
       wait_read(row_b_read);
       release_reads(held);
       wait_idle();
       default_timing();
-
+      $display("%s: round %0d, %0d hit beats of row A after its drop and row B's first fill",
+               scenario, round, marked_beats);
+      if (marked_beats == 0) fail("no hit of row A left after its drop and row B's first fill");
       invalidated_late += marked_beats;
       mark(0);
       marked_beats = 0;
@@ -980,10 +995,9 @@ module tb_cache #(
       read_now(row_a, PageLines - 1);
     end
 
-    // Fail when no hit was still queued at the moment that mattered
-    $display("%s: %0d hit beats of row A after row B's first fill, %0d after row A was dropped",
+    // Report hit beats across the events
+    $display("%s: %0d hit beats of row A after row B's first fill, %0d after a drop and a fill",
              scenario, pinned_late, invalidated_late);
-    if (pinned_late == 0 || invalidated_late == 0) fail("no hit was queued across the event");
     end_scenario();
   endtask
 
@@ -1525,23 +1539,20 @@ module tb_cache #(
       row_b = region(3) + round * Lines;
       read_now(row_a, PageLines - 1);
       read_now(row_a, PageLines - 1, ExpectHit);
-      filler.delete();
-      hold_filler(region(5) + round * 16 * PageLines, 8, filler);
-      mem_r_gap_pct = 0;
-      mem_latency_min = 1;
-      mem_latency_max = 3;
-      mem_newest_first = 1'b1;
-      release_reads(filler);
-      for (int k = 0; k < 3; k++) void'(push_read(row_a, PageLines - 1, ExpectHit));
+      crowd_memory(region(5) + round * CrowdReads * PageLines, filler);
+      void'(push_read(row_a, PageLines - 1, ExpectHit));
       mark(row_a, push_read(row_b, PageLines - 1, ExpectMiss));
+      for (int k = 0; k < 2; k++) void'(push_read(row_a, PageLines - 1));
       wait_idle();
+      $display("%s: round %0d, %0d hit beats of row A after row B's first fill", scenario, round,
+               marked_beats);
+      if (marked_beats == 0) fail("no hit of row A left after row B's first fill");
       late += marked_beats;
       mark(0);
       marked_beats = 0;
       default_timing();
     end
     $display("%s: %0d hit beats of row A after row B's first fill", scenario, late);
-    if (late == 0) fail("no hit was waiting when row B filled");
     end_scenario();
   endtask
 
@@ -1566,13 +1577,7 @@ module tb_cache #(
       row_a  = region(2) + round * Lines;
       line_z = region(3) + round * Lines + PageLines - 1;
       read_now(row_a, PageLines - 1, ExpectMiss);
-      filler.delete();
-      hold_filler(region(11) + round * 16 * PageLines, 8, filler);
-      mem_r_gap_pct = 0;
-      mem_latency_min = 1;
-      mem_latency_max = 2;
-      mem_newest_first = 1'b1;
-      release_reads(filler);
+      crowd_memory(region(11) + round * CrowdReads * PageLines, filler);
       hit = push_read(row_a, PageLines - 1, ExpectHit);
       while (reads[hit].beats == 0) @(negedge clk);
       if (round % 2 == 0) begin
@@ -1584,6 +1589,9 @@ module tb_cache #(
       miss = push_read(line_z, 0, ExpectMiss);
       mark(row_a, miss);
       wait_idle();
+      $display("%s: round %0d, %0d hit beats of row A after the miss's first fill", scenario,
+               round, marked_beats);
+      if (marked_beats == 0) fail("no hit of row A left after the miss's first fill");
       late += marked_beats;
       mark(0);
       marked_beats = 0;
@@ -1611,16 +1619,10 @@ module tb_cache #(
             region(6 + w) + round * Lines, PageLines / 2 - 1, ExpectMiss, 1'b1, 1'b1, -1, 1'b1));
       end
       foreach (held[k]) wait_memory(held[k]);
-      filler.delete();
-      hold_filler(region(11) + round * 16 * PageLines, 8, filler);
-      mem_r_gap_pct = 0;
-      mem_latency_min = 1;
-      mem_latency_max = 3;
-      mem_newest_first = 1'b1;
-      release_reads(filler);
-      for (int k = 0; k < 4; k++) void'(push_read(row_h, PageLines / 2 - 1, ExpectHit));
+      crowd_memory(region(11) + round * CrowdReads * PageLines, filler);
+      void'(push_read(row_h, PageLines / 2 - 1, ExpectHit));
       first_a = push_read(row_a, PageLines / 2 - 1, ExpectHit);
-      for (int k = 0; k < 2; k++) void'(push_read(row_a, PageLines / 2 - 1));
+      void'(push_read(row_a, PageLines / 2 - 1));
       while (reads[first_a].beats == 0) @(negedge clk);
       invalidate();
       row_b_read = push_read(row_b, PageLines / 2 - 1, ExpectMiss);
@@ -1628,13 +1630,15 @@ module tb_cache #(
       wait_read(row_b_read);
       release_reads(held);
       wait_idle();
+      $display("%s: round %0d, %0d hit beats of row A after row B's first fill", scenario,
+               8 + round, marked_beats);
+      if (marked_beats == 0) fail("no hit of row A left after row B's first fill");
       late += marked_beats;
       mark(0);
       marked_beats = 0;
       default_timing();
     end
-    $display("%s: %0d hit beats of row A after the miss's first fill", scenario, late);
-    if (late == 0) fail("no hit was waiting when the miss filled");
+    $display("%s: %0d hit beats of row A after the competing fills", scenario, late);
     end_scenario();
   endtask
 
@@ -1670,13 +1674,7 @@ module tb_cache #(
         read_now(row[w], PageLines - 1, ExpectMiss);
       end
       row_z = region(10) + round * Lines;
-      filler.delete();
-      hold_filler(region(11) + round * 16 * PageLines, 8, filler);
-      mem_r_gap_pct = 0;
-      mem_latency_min = 1;
-      mem_latency_max = 2;
-      mem_newest_first = 1'b1;
-      release_reads(filler);
+      crowd_memory(region(11) + round * CrowdReads * PageLines, filler);
       for (int s = 0; s < PageLines; s++) begin
         void'(push_read(row[0] + s, 0, ExpectHit));
         void'(push_read(row_z + s, 0, ExpectMiss));
