@@ -1,8 +1,9 @@
-// Behavioural hot-row cache with planted faults
+// Behavioural hot-row cache with deliberate test bugs
 
-// This model stands in for the RTL so that dv/unit/cache/faults/run.sh can show that each
-// scenario of the cache unit testbench fails on the fault it targets. It is untimed beyond one
-// line a cycle, never synthesized and never part of a build. Each FAULT_ define plants one bug:
+// This model stands in for the RTL in dv/unit/cache/faults/run.sh only. It is untimed beyond one
+// line a cycle, gives memory beats the R path first as the RTL does, and is never synthesized or
+// part of a build. Each FAULT_ define is a deliberate test bug, planted only to show that the
+// scenarios of the cache unit testbench can fail. None describes a fault of the RTL. The bugs:
 //   FAULT_QUEUED         a valid way with hits waiting to read it can be a victim
 //   FAULT_INVALID_REUSE  an invalid way with hits waiting to read it is reused
 //   FAULT_PENDING_VICTIM a pending way can be a victim
@@ -54,6 +55,13 @@ module cur_cache #(
 
   localparam int Sets = Cfg.cache_lines / CacheWays;
   localparam int LineAddrW = AddrW - 6;
+
+  // Memory beats go first; a hit beat takes the R path once it has waited this many cycles
+`ifdef HIT_WAIT
+  localparam int HitWait = `HIT_WAIT;
+`else
+  localparam int HitWait = 24;
+`endif
 
   // Read waiting for its lookup
   typedef struct {
@@ -111,7 +119,7 @@ module cur_cache #(
   longint unsigned     next_line [int][$];
   int                  snoop_left;
   bit                  snoop_busy;
-  bit                  hit_turn;
+  int                  hit_wait;
   cache_cnt_t          counters;
   int                  update;
 
@@ -129,7 +137,7 @@ module cur_cache #(
 `ifdef FAULT_PRIORITY
     if (hits.size() != 0) begin
 `else
-    if (hits.size() != 0 && (hit_turn || !mem_rsp_i.r_valid)) begin
+    if (hits.size() != 0 && (hit_wait >= HitWait || !mem_rsp_i.r_valid)) begin
 `endif
       rob_rsp_o.r_valid = 1'b1;
       rob_rsp_o.r.id = RowIdW'(hits[0].id);
@@ -366,7 +374,7 @@ module cur_cache #(
       snoop_busy = 1'b0;
       snoop_left = 0;
       counters = '0;
-      hit_turn = 1'b0;
+      hit_wait = 0;
       update <= 0;
     end else begin
 
@@ -378,10 +386,10 @@ module cur_cache #(
 `ifndef FAULT_HITS
         counters.hits++;
 `endif
-        hit_turn = 1'b0;
+        hit_wait = 0;
       end else if (mem_rsp_i.r_valid) begin
         fill(mem_rsp_i.r);
-        hit_turn = 1'b1;
+        if (hits.size() != 0) hit_wait++;
       end
 
       // Send a miss

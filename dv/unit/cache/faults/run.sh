@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Cache testbench against a behavioural cache, clean and with each planted fault
+# Cache testbench against a behavioural cache with deliberate test bugs
 set -u
 cd "$(dirname "$0")/../../../.."
 
@@ -14,7 +14,8 @@ LIMIT=${CUR_WALL_LIMIT:-1800}
 OUT=build/dv/cache_faults
 mkdir -p "$CACHE" "$OUT"
 
-# Each fault and the scenarios that must catch it
+# Deliberate test bugs of the behavioural cache (its FAULT_ defines) and the scenarios that must
+# fail on each. They exist only to show that the scenarios can fail and are never in the RTL.
 faults="
 QUEUED cache_unit_queued_hit_pinned cache_unit_cex_queued_hit_victim
 INVALID_REUSE cache_unit_queued_hit_pinned cache_unit_cex_queued_hit_invalidated
@@ -55,7 +56,7 @@ run() {
 }
 
 failed=0
-echo "faults: behavioural cache without a fault"
+echo "faults: behavioural cache without a test bug"
 run "$OUT/clean.log" "" all
 if grep -q "^PASS" "$OUT/clean.log"; then
   echo "  passes"
@@ -64,7 +65,22 @@ else
   failed=1
 fi
 
-# A fault is caught by a scenario when the scenario, run alone, fails
+# Clean runs of the queued-hit scenarios with a short and a long hit wait, since their windows
+# must not depend on the arbitration's bound
+for wait in 16 64; do
+  echo "faults: behavioural cache, hit wait $wait cycles"
+  run "$OUT/clean_wait$wait.log" "-D HIT_WAIT=$wait" \
+    queued_hit_pinned,cex_queued_hit_victim,cex_queued_hit_invalidated
+  if grep -q "^PASS" "$OUT/clean_wait$wait.log"; then
+    grep -E "^cache_unit_[a-z_]+: [0-9]+ hit beats of row A" "$OUT/clean_wait$wait.log" |
+      sed 's/^/  /'
+  else
+    echo "  fails; see $OUT/clean_wait$wait.log"
+    failed=1
+  fi
+done
+
+# A test bug is caught by a scenario when the scenario, run alone, fails
 while read -r fault scenarios; do
   [ -z "$fault" ] && continue
   for scenario in $scenarios; do
@@ -80,7 +96,7 @@ while read -r fault scenarios; do
 done <<<"$faults"
 
 if [ "$failed" -eq 0 ]; then
-  echo "PASS: every planted fault caught"
+  echo "PASS: every deliberate test bug caught"
 else
   echo "FAIL: cache testbench fault runs"
   exit 1
