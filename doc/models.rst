@@ -2,16 +2,18 @@
 Ordering models
 ===============
 
-Two Murphi models check the engine's ordering protocols. The first follows the
-messages between split, idx, the gathers, the reducers and merge, from the
-offset stream to the release of each bag. The second follows the update unit's
-row-hazard table cycle by cycle. Each model is explicit-state and exhaustive at
-the sizes given below, so every interleaving of those sizes is checked.
+Three Murphi models check the engine's ordering and coherence protocols. The
+first follows the messages between split, idx, the gathers, the reducers and
+merge, from the offset stream to the release of each bag. The second follows
+the update unit's row-hazard table cycle by cycle. The third follows the line
+states of one set of the hot-row cache through lookups, fills, snoops and
+commands. Each model is explicit-state and exhaustive at the sizes given below,
+so every interleaving of those sizes is checked.
 
 Running the models
 ==================
 
-You run both models with ``make model``, which calls ``model/run.sh``. The
+You run the models with ``make model``, which calls ``model/run.sh``. The
 script installs the Debian package ``rumur`` if it is missing, generates a
 verifier for every ``model/*.m`` in ``build/model/``, compiles it with
 ``cc -O2 -mcx16`` and runs it with a limit of five minutes. It prints one pass
@@ -19,12 +21,13 @@ or fail line per model and exits non-zero if a model reports an error, does not
 build or runs past the limit. The verifier's output, with the trace of any
 error, is in ``build/model/NAME.log``. The target is not part of CI.
 
-The script generates both verifiers with strict deadlock detection, in which a
+The script generates every verifier with strict deadlock detection, in which a
 state with no enabled rule is an error. The split and merge model has an idle
 rule that is enabled only once all work has finished and every resource has
 been returned, so a state in which work is left but nothing can move is
-reported as a deadlock. The hazard model's clock rule is always enabled, so its
-deadlock check is a liveness property instead.
+reported as a deadlock. The hazard model's clock rule and the cache model's
+command rules are always enabled, so their deadlock checks are liveness
+properties instead. A cover that is never reached is an error too.
 
 .. list-table:: Results
    :header-rows: 1
@@ -44,10 +47,16 @@ deadlock check is a liveness property instead.
      - 2,979,860
      - 160 to 163 s
      - pass
+   * - ``cache.m``
+     - 1,060,478
+     - 6,349,516
+     - 125 to 185 s
+     - pass
 
 The times are the range of two runs on an eight-core machine that was shared
-with other work. The hazard model spends most of its time proving its liveness
-property.
+with other work. The hazard and cache models spend most of their time proving
+their liveness properties. A state of the cache model takes 105 bits after
+symmetry reduction over ways, addresses and read IDs.
 
 Split and merge
 ===============
@@ -287,6 +296,196 @@ Decisions for update
   or without its writes. Both end in the release above.
 * The job completes when every read and write it issued has been answered,
   the table and the parked store are empty and every gradient slot is free.
+
+Cache line states
+=================
+
+``model/cache.m`` models one set of a port's hot-row cache with its lookup
+pipeline, the memory behind it, the write port's snoops and the register
+block's commands. The reorder buffer's reads are accepted in any order of
+addresses and looked up in the order they were accepted. A lookup decides
+against the set's line state with the decisions of the earlier lookups that are
+still in the pipeline forwarded, and a later rule commits it. A hit adds one to
+the queued-hit count of its way, and its data RAM read takes one off and
+returns the word to the reorder buffer. A miss allocates the line in a victim
+way as pending, with the read as its owner, when the line is absent, the read
+may allocate and a way qualifies. Memory reads the line at any time after the
+lookup has decided, and the beat arrives after the commit with OKAY or SLVERR.
+Only the owner's beat changes its pending line, as the table under Hot-row
+cache, Allocation and fills, in the interface specification gives. Each
+allocation may lie inside a pin window or not, which covers window changes at
+any time, and is pinned unless the other way is pinned.
+
+A write of the block is issued, lands in memory, is snooped and then passes its
+response on. A write of another master lands and completes without a snoop.
+The invalidate and unpin commands can come at any time. Every line carries a
+version number of its data, which the memory raises with each write that lands.
+
+.. list-table:: Sizes
+   :header-rows: 1
+
+   * - Item
+     - Model
+     - Default build
+   * - sets
+     - 1
+     - 256
+   * - ways
+     - 2, at most 1 pinned
+     - 4, at most 3 pinned
+   * - line addresses
+     - 3, all in the set
+     - 2^58
+   * - reads in flight
+     - 2 IDs, each reused once its read is done
+     - the reorder buffer's IDs
+   * - queued hits a way
+     - up to 2
+     - up to the hit queue
+   * - writes
+     - 2 in all, one at a time, each of the block or of another master
+     -
+   * - line data
+     - a version, 0 to 2
+     - 64 bytes
+
+A burst of at most 64 lines covers consecutive sets, and every build has at
+least 64 sets, so a burst meets each set at most once. The model's read is
+therefore one line, and a flag stands for the burst's lines in other sets. A
+read with the flag set is a miss even when its line is valid, as a burst with a
+line that is not valid elsewhere. The model uses three line addresses rather
+than two, because with two addresses and two ways no address is absent while
+both ways hold a line, so a valid or pending way would never be offered for
+replacement. Ways, addresses and read IDs are symmetric, so the verifier
+reduces the states by their permutations.
+
+The model checks the following:
+
+* A hit returns the data of its own line, never a word that a later fill has
+  written, and no older than the newest write that had completed when the read
+  was accepted. A write of the block completes when its response passes on. A
+  write of another master counts as complete once an invalidate follows it.
+* A valid line holds the data of its own line, no older than a completed write.
+* A victim is never pending or pinned and has no queued hits, where hits still
+  in the pipeline count as queued.
+* Each line is held by one way at most, and at most one of the two ways is
+  pinned, always a valid or pending one.
+* Only the owner's beat changes a pending line. Every pending line waits for
+  its owner's beat, and the owner's beat always finds its line.
+* Queued-hit counts equal the hits that wait to read their ways.
+* From every state every read and write can complete (a liveness property).
+
+A message that a state does not expect is an error: a commit of a hit on a line
+that was replaced, a beat that does not find its owner's line, and any read of
+a field that is idle and therefore undefined. Eight covers must be reached,
+among them a hit that waits on a line that a snoop removed, an allocation
+marked drop in the pipeline after its memory read, and a set whose pinned and
+pending ways leave no victim.
+
+The model leaves out the following. The pseudo-LRU order is left out, and any
+candidate way may be the victim, which includes every order the tree can give.
+Likewise any invalid way without queued hits stands for the lowest-numbered
+one. The data RAM's port, the sharing of the path into the reorder buffer and
+the hit queue's depth only delay a hit's data read, which the model allows at
+any time. Counters, the clear command, reset, the enable bit and reads that are
+not looked up are left out. Clearing the enable invalidates, which the
+invalidate command covers, and a read that is not looked up never touches the
+line state. Overlapping writes and writes of several lines in one set are left
+out, because a burst meets each set at most once and each snoop is one line a
+cycle. Larger sizes are left out to keep the run within the five minute limit
+(see the results above for the time at these sizes).
+
+Decisions for the cache
+-----------------------
+
+Writing the model needed these rules. The RTL must follow them.
+
+* A lookup sees the state that the earlier lookups still in the pipeline will
+  commit: their allocations with tag, owner, pin and drop, and their hits as
+  queued hits. The pinned count that limits pinning is taken from the same
+  forwarded state.
+* A hit holds its way from its lookup until its data read. An invalid way
+  keeps its tag and data while a hit holds it, and is not a candidate.
+* A snoop and the invalidate command mark drop on the allocations still in the
+  pipeline, as on pending lines.
+* Memory may read a line only after that line's lookup has decided. The RTL
+  sends a burst's AR with its last line, which meets this. A memory read that
+  came before the lookup could miss a snoop between the two.
+* A beat never reaches the cache before its line's allocation is committed.
+  The RTL meets this because the AR leaves after the commit of the burst's
+  last line.
+* After an invalidate the data of a write of another master that had landed
+  before it may be relied on, because every fill in flight is dropped.
+
+Faults the model catches
+------------------------
+
+Each fault below was put into a copy of the model by ``model/planted.py``,
+which applies each fault to ``build/model/planted/`` and reports the first
+error. These runs are deliberate checks of the model and are not part of
+``make model``. With ``--data``, the script also takes out the checks of
+victims, owners and line structure, so that each fault shows up as the wrong
+data it leads to. Each fault is also a scenario of the cache unit testbench,
+named ``cache_unit_cex_`` followed by the name in the first column.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 24 24
+
+   * - Name
+     - Fault
+     - First error
+     - With ``--data``
+   * - ``fill_owner``
+     - a beat fills any pending line of its address
+     - a beat of another read changes a pending line
+     - a stale valid line
+   * - ``snoop_at_response``
+     - the snoop runs when the write is issued
+     - a stale valid line
+     - the same
+   * - ``queued_hit_invalidated``
+     - an invalid way is reused while hits are queued on it
+     - victim has queued hits
+     - a hit returns another line's word
+   * - ``queued_hit_victim``
+     - victims ignore the queued-hit count
+     - victim has queued hits
+     - a hit returns another line's word
+   * - ``forwarding``
+     - lookups see only committed line state
+     - two lookups take one victim
+     - a hit returns another line's word
+   * - ``snoop_in_pipeline``
+     - snoops and invalidates skip allocations in the pipeline
+     - a stale valid line
+     - the same
+   * - ``memory_before_lookup``
+     - memory reads a line before its lookup
+     - a stale valid line
+     - the same
+   * - ``drop``
+     - the owner's beat fills a line marked drop
+     - a stale valid line
+     - the same
+   * - ``pending_victim``
+     - a pending way can be a victim
+     - victim is pending
+     - no wrong data
+   * - ``pinned_victim``
+     - a pinned way can be a victim
+     - victim is pinned
+     - no wrong data
+   * - ``pin_limit``
+     - every way of a set can be pinned
+     - more than one way pinned
+     - no wrong data
+
+Every trace is 16 rules long or shorter, and the exact length can change from
+run to run because the verifier runs on several threads. The last three faults
+cost hit rate only. In the model the owner's beat of a
+replaced pending line finds no line and is only forwarded, and a set with both
+ways pinned still serves every read from memory.
 
 Counterexamples
 ===============
