@@ -14,7 +14,7 @@ include tools/tools.mk
 include tools/signoff.mk
 
 # Units whose mutants run in CI: those whose own tests pass
-MUTANT_UNITS ?= regs idx split gather rob reduce arith merge post out update
+MUTANT_UNITS ?= regs idx split gather rob reduce arith merge post out update cache
 
 .PHONY: all lint lint-verilator lint-slang test elab coverage formal deep-bag deep-bag-top mutants planted model synth \
         pnr pnr-synth pnr-layout pnr-flow pnr-report signoff signoff-eq signoff-gls print-sim print-tools clean

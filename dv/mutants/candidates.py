@@ -17,6 +17,7 @@ UNITS = {
     "merge": ["rtl/merge/*.sv"],
     "post": ["rtl/post/*.sv"],
     "out": ["rtl/out/*.sv"],
+    "cache": ["rtl/cache/*.sv"],
 }
 
 # Fixed operator list, tried in this order; the first that applies to a line is its fault

@@ -51,6 +51,7 @@ for spec in "control:$control" "data:$data"; do
           if [ "$kind" = data ]; then test=train_formats@train; else test=train_write_backpressure@train; fi ;;
         arith:* | reduce:*) test=unit:reduce ;;
         merge:*) test=unit:merge ;;
+        cache:*) test=unit:cache ;;
         regs:*) test=sum_two_rings ;;
         *) test=sum_random_a ;;
       esac
