@@ -416,3 +416,77 @@ byte of its data. No property failed there. The update unit itself carries the
 same rules as concurrent assertions at the end of ``cur_update``: at most one
 read-modify-write per entry, claims of an entry in batch order, one release per
 claim and nothing issued after a read or write error.
+
+Hot-row cache
+=============
+
+The cache must never replace a way that a read still needs, and it must never
+keep the data of a fill that may be older than a completed write. Two checkers
+watch it. ``cur_cache_victim_props`` watches the line state (``cur_cache_state``):
+its commit, fill, snoop and command inputs and its state flops.
+``cur_cache_fill_props`` watches the memory side, the commands and the snoop
+port of ``cur_cache``, keeps for each memory read the beats that a completed
+snoop or an invalidate has met since its AR left, and follows each memory beat
+to the cycle in which its fill reaches the line state. Both are in
+``formal/cache_victim_props.sv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Property
+     - Holds when
+   * - ``a_victim_free``
+     - An allocation takes a way that is neither pending nor pinned and has no
+       queued hit.
+   * - ``a_valid_by_fill``
+     - A line becomes valid only through an OKAY fill of its pending way that
+       is not marked drop and that no snoop or invalidate meets in the same
+       cycle.
+   * - ``a_pin_limit``
+     - No set has four pinned ways.
+   * - ``a_fill_aligned``
+     - Every fill of the line state is the memory beat of the same read two
+       cycles before, in the set of that beat's line. This keeps the checker in
+       step with the fill path, so the next property cannot hold vacuously.
+   * - ``a_stale_not_valid``
+     - A beat whose memory read left before a snoop of its line completed, or
+       before an invalidate, never leaves its line valid. This covers pending
+       lines, allocations still in the lookup pipeline and lines of a burst
+       that were not yet looked up when the snoop came.
+
+The proof instance (``cur_cache_victim_formal``) is the cache of the smallest
+build that has one, 256 lines in 64 sets of 4 ways. There is no smaller
+formal-only size, because the RTL needs at least 64 sets so that a burst of up
+to 64 lines meets each set at most once. The assumptions restate the contracts
+of the neighbours, narrowed to keep the proof small:
+
+* reset is released after the first cycle;
+* the reorder buffer uses read IDs 0 to 3, unique among its reads in flight,
+  with INCR bursts of 64-byte beats of up to 4 lines inside a 4 KB page, holds
+  its AR while ARREADY is low and keeps RREADY high;
+* memory returns beats only for reads in flight, with RLAST on the last, any
+  response, in any order between IDs, and holds a beat while RREADY is low;
+* the write port presents snoops of up to 4 lines inside a page and holds each
+  until the cache takes it;
+* the enable, the pin windows and the commands are free.
+
+The data RAM's read data is a cut point, because no property looks at data.
+The ``cover`` task reaches a fill that meets a drop, a beat of a read that a
+snoop has met arriving at a fill, the replacement of a valid way and a lookup
+that finds no candidate way.
+
+In simulation the checkers are bound into every cache of the top-level
+testbench by ``dv/tb/tb_binds.sv``. ``cur_cache_fill_props`` is bound through
+``cur_cache_checks``, which reaches the fill path by upward names and exists
+only in builds with a cache:
+
+.. code-block:: systemverilog
+
+   bind cur_cache_state cur_cache_victim_props #(.Sets(Sets), .CountW(CountW)) u_victim_props (.*);
+   bind cur_cache cur_cache_checks #(.Cfg(Cfg)) u_checks (.*);
+
+The cache also carries its own concurrent assertions, among them
+``a_victim_free``, ``a_fill_by_owner``, ``a_dropped_stays_invalid`` and
+``a_line_state`` in ``cur_cache_state``, which the first checker repeats in a
+form that the proof takes.

@@ -1,5 +1,6 @@
 formal/merge_order_props.sv
 formal/split_credit_props.sv
+formal/cache_victim_props.sv
 dv/tb/tb_mem_pkg.sv
 dv/tb/tb_axi_mem.sv
 dv/tb/tb_axis_sink.sv

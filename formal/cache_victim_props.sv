@@ -1,0 +1,480 @@
+// Cache victim and fill properties
+
+// The checkers read the line state flops and the fill path besides the ports, and the file is
+// named for the proof rather than the modules.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNUSEDPARAM */
+/* verilator lint_off DECLFILENAME */
+
+// Line state: victims and the ways a fill may make valid
+module cur_cache_victim_props #(
+    parameter int unsigned Sets   = 64,
+    parameter int unsigned CountW = 7,
+    localparam int unsigned SetW  = $clog2(Sets)
+) (
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input logic                                      commit_i,
+    input logic [SetW-1:0]                           commit_set_i,
+    input logic                                      alloc_i,
+    input logic [1:0]                                alloc_way_i,
+    input logic                                      fill_i,
+    input logic [SetW-1:0]                           fill_set_i,
+    input logic [1:0]                                fill_way_i,
+    input logic                                      fill_ok_i,
+    input logic                                      snoop_i,
+    input logic [SetW-1:0]                           snoop_set_i,
+    input logic [cur_pkg::CacheWays-1:0]             snoop_ways_i,
+    input logic                                      invalidate_i,
+    input logic [cur_pkg::CacheWays-1:0]             valid_q  [Sets],
+    input logic [cur_pkg::CacheWays-1:0]             valid_d  [Sets],
+    input logic [cur_pkg::CacheWays-1:0]             pending_q[Sets],
+    input logic [cur_pkg::CacheWays-1:0]             drop_q   [Sets],
+    input logic [cur_pkg::CacheWays-1:0]             pinned_q [Sets],
+    input logic [cur_pkg::CacheWays-1:0][CountW-1:0] count_q  [Sets]
+);
+
+  import cur_pkg::*;
+
+  // An allocation takes a way that is neither pending nor pinned and has no queued hit
+  logic p_victim_free;
+
+  assign p_victim_free = !(commit_i && alloc_i) ||
+      (!pending_q[commit_set_i][alloc_way_i] && !pinned_q[commit_set_i][alloc_way_i] &&
+       count_q[commit_set_i][alloc_way_i] == '0);
+
+  // A line becomes valid only by an OKAY fill of its pending way that nothing has dropped
+  logic p_valid_by_fill;
+  logic p_pin_limit;
+
+  always_comb begin
+    p_valid_by_fill = 1'b1;
+    p_pin_limit = 1'b1;
+    for (int s = 0; s < Sets; s++) begin
+      for (int w = 0; w < CacheWays; w++) begin
+        if (valid_d[s][w] && !valid_q[s][w]) begin
+          if (!(fill_i && fill_set_i == SetW'(s) && fill_way_i == 2'(w) && fill_ok_i &&
+                pending_q[s][w] && !drop_q[s][w] && !invalidate_i &&
+                !(snoop_i && snoop_set_i == SetW'(s) && snoop_ways_i[w]))) begin
+            p_valid_by_fill = 1'b0;
+          end
+        end
+      end
+      if (&pinned_q[s]) begin
+        p_pin_limit = 1'b0;
+      end
+    end
+  end
+
+`ifdef FORMAL
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      a_victim_free : assert (p_victim_free);
+      a_valid_by_fill : assert (p_valid_by_fill);
+      a_pin_limit : assert (p_pin_limit);
+    end
+  end
+`else
+  a_victim_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p_victim_free);
+  a_valid_by_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p_valid_by_fill);
+  a_pin_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p_pin_limit);
+`endif
+
+endmodule
+
+// Fills whose memory read may predate a snoop or an invalidate that has completed
+module cur_cache_fill_props #(
+    parameter int unsigned Sets       = 64,
+    parameter int unsigned Ids        = 256,
+    parameter int unsigned BurstLines = 64,
+    localparam int unsigned SetW      = $clog2(Sets),
+    localparam int unsigned LineAddrW = cur_pkg::AddrW - 6,
+    localparam int unsigned BeatW     = $clog2(BurstLines)
+) (
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input cur_pkg::row_axi_req_t                 mem_req_o,
+    input cur_pkg::row_axi_rsp_t                 mem_rsp_i,
+    input cur_pkg::cache_cmd_t                   cmd_i,
+    input logic                                  snoop_valid_i,
+    input logic                                  snoop_ready_o,
+    input cur_pkg::snoop_t                       snoop_i,
+    input logic                                  fill_i,
+    input logic [SetW-1:0]                       fill_set_i,
+    input logic [1:0]                            fill_way_i,
+    input logic [cur_pkg::RowIdW-1:0]            fill_id_i,
+    input logic [cur_pkg::CacheWays-1:0]         valid_q[Sets]
+);
+
+  import cur_pkg::*;
+
+  // Lines of a completed snoop
+  logic                 snooped;
+  logic [LineAddrW-1:0] snoop_last;
+
+  assign snooped    = snoop_valid_i && snoop_ready_o;
+  assign snoop_last = snoop_i.line + LineAddrW'(snoop_i.len);
+
+  function automatic logic in_snoop(logic [LineAddrW-1:0] line);
+    return line >= snoop_i.line && line <= snoop_last;
+  endfunction
+
+  // Each memory read: its first line and the beats that a completed snoop or invalidate has
+  // met since its AR left
+  logic [LineAddrW-1:0]  base_q [Ids];
+  logic [BurstLines-1:0] stale_q[Ids];
+  logic [BeatW-1:0]      beat_q [Ids];
+  logic                  ar_fire;
+  logic                  r_fire;
+  logic [LineAddrW-1:0]  ar_line;
+
+  assign ar_fire = mem_req_o.ar_valid && mem_rsp_i.ar_ready;
+  assign r_fire  = mem_rsp_i.r_valid && mem_req_o.r_ready;
+  assign ar_line = mem_req_o.ar.addr[AddrW-1:6];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < Ids; i++) begin
+        base_q[i]  <= '0;
+        stale_q[i] <= '0;
+        beat_q[i]  <= '0;
+      end
+    end else begin
+      for (int i = 0; i < Ids; i++) begin
+        for (int b = 0; b < BurstLines; b++) begin
+          if (cmd_i.invalidate || (snooped && in_snoop(base_q[i] + LineAddrW'(b)))) begin
+            stale_q[i][b] <= 1'b1;
+          end
+        end
+      end
+      if (ar_fire) begin
+        base_q[mem_req_o.ar.id]  <= ar_line;
+        stale_q[mem_req_o.ar.id] <= '0;
+      end
+      if (r_fire) begin
+        beat_q[mem_rsp_i.r.id] <= mem_rsp_i.r.last ? '0 : beat_q[mem_rsp_i.r.id] + 1'b1;
+      end
+    end
+  end
+
+  // Follow each memory beat to the cycle its fill reaches the line state, two cycles on
+  typedef struct packed {
+    logic                 valid;
+    logic [RowIdW-1:0]    id;
+    logic [LineAddrW-1:0] line;
+    logic                 stale;
+  } beat_t;
+
+  beat_t beat_in;
+  beat_t beat_d1_q;
+  beat_t beat_d2_q;
+
+  always_comb begin
+    beat_in.valid = r_fire;
+    beat_in.id    = mem_rsp_i.r.id;
+    beat_in.line  = base_q[mem_rsp_i.r.id] + LineAddrW'(beat_q[mem_rsp_i.r.id]);
+    beat_in.stale = stale_q[mem_rsp_i.r.id][beat_q[mem_rsp_i.r.id]];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_d1_q <= '0;
+      beat_d2_q <= '0;
+    end else begin
+      beat_d1_q       <= beat_in;
+      beat_d2_q       <= beat_d1_q;
+      beat_d1_q.stale <= beat_in.stale || cmd_i.invalidate || (snooped && in_snoop(beat_in.line));
+      beat_d2_q.stale <= beat_d1_q.stale || cmd_i.invalidate ||
+          (snooped && in_snoop(beat_d1_q.line));
+    end
+  end
+
+  // Check the line state one cycle after the fill
+  logic            fill_q;
+  logic            fill_stale_q;
+  logic [SetW-1:0] fill_set_q;
+  logic [1:0]      fill_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_q       <= 1'b0;
+      fill_stale_q <= 1'b0;
+      fill_set_q   <= '0;
+      fill_way_q   <= '0;
+    end else begin
+      fill_q       <= fill_i;
+      fill_stale_q <= beat_d2_q.stale;
+      fill_set_q   <= fill_set_i;
+      fill_way_q   <= fill_way_i;
+    end
+  end
+
+  // Every fill is the owner's beat of two cycles before
+  logic p_fill_aligned;
+  logic p_stale_not_valid;
+
+  assign p_fill_aligned = !fill_i || (beat_d2_q.valid && beat_d2_q.id == fill_id_i &&
+                                      beat_d2_q.line[SetW-1:0] == fill_set_i);
+  assign p_stale_not_valid = !(fill_q && fill_stale_q && valid_q[fill_set_q][fill_way_q]);
+
+`ifdef FORMAL
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      a_fill_aligned : assert (p_fill_aligned);
+      a_stale_not_valid : assert (p_stale_not_valid);
+      c_stale_fill : cover (fill_q && fill_stale_q);
+      c_fill : cover (fill_q && valid_q[fill_set_q][fill_way_q]);
+    end
+  end
+`else
+  a_fill_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p_fill_aligned);
+  a_stale_not_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p_stale_not_valid);
+`endif
+
+endmodule
+// Fill checker of a cache instance in simulation, which reaches the fill path and the line
+// state by upward names from its bind into cur_cache, and only in builds with a cache
+module cur_cache_checks #(
+    parameter cur_pkg::cfg_t Cfg = cur_pkg::CfgDefault
+) (
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input cur_pkg::row_axi_req_t mem_req_o,
+    input cur_pkg::row_axi_rsp_t mem_rsp_i,
+    input cur_pkg::cache_cmd_t   cmd_i,
+    input logic                  snoop_valid_i,
+    input logic                  snoop_ready_o,
+    input cur_pkg::snoop_t       snoop_i
+);
+
+  if (Cfg.cache_lines != 0) begin : g_checks
+    cur_cache_fill_props #(
+        .Sets(Cfg.cache_lines / cur_pkg::CacheWays)
+    ) u_fill_props (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .mem_req_o    (mem_req_o),
+        .mem_rsp_i    (mem_rsp_i),
+        .cmd_i        (cmd_i),
+        .snoop_valid_i(snoop_valid_i),
+        .snoop_ready_o(snoop_ready_o),
+        .snoop_i      (snoop_i),
+        .fill_i       (g_cache.fill),
+        .fill_set_i   (g_cache.fill_set),
+        .fill_way_i   (g_cache.fill_way),
+        .fill_id_i    (g_cache.fill_id),
+        .valid_q      (g_cache.u_state.valid_q)
+    );
+  end
+
+endmodule
+
+`ifdef FORMAL
+// Cache under proof at the smallest build, 256 lines in 64 sets, with reads of up to four lines
+// under four IDs and snoops of up to four lines
+module cur_cache_victim_formal #(
+    parameter  int unsigned Ids      = 4,
+    parameter  int unsigned MaxLines = 4,
+    localparam int unsigned LineAddrW = cur_pkg::AddrW - 6
+) (
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input cur_pkg::row_axi_req_t rob_req_i,
+    input cur_pkg::cache_ar_t    rob_ar_side_i,
+    input cur_pkg::row_axi_rsp_t mem_rsp_i,
+    input cur_pkg::cache_ctrl_t  ctrl_i,
+    input cur_pkg::cache_cmd_t   cmd_i,
+    input logic                  snoop_valid_i,
+    input cur_pkg::snoop_t       snoop_i
+);
+
+  import cur_pkg::*;
+
+  localparam cfg_t Cfg = CfgReduced;
+  localparam int unsigned Sets = Cfg.cache_lines / CacheWays;
+  localparam int unsigned IdW = $clog2(Ids);
+
+  row_axi_rsp_t rob_rsp;
+  row_axi_req_t mem_req;
+  cache_cnt_t   cnt;
+  logic         snoop_ready;
+
+  cur_cache #(
+      .Cfg (Cfg),
+      .Port(0)
+  ) u_cache (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .rob_req_i    (rob_req_i),
+      .rob_ar_side_i(rob_ar_side_i),
+      .rob_rsp_o    (rob_rsp),
+      .mem_req_o    (mem_req),
+      .mem_rsp_i    (mem_rsp_i),
+      .ctrl_i       (ctrl_i),
+      .cmd_i        (cmd_i),
+      .cnt_o        (cnt),
+      .snoop_valid_i(snoop_valid_i),
+      .snoop_ready_o(snoop_ready),
+      .snoop_i      (snoop_i)
+  );
+
+  cur_cache_victim_props #(
+      .Sets  (Sets),
+      .CountW($clog2(64 + 1))
+  ) u_victim_props (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .commit_i    (u_cache.g_cache.commit),
+      .commit_set_i(u_cache.g_cache.commit_set),
+      .alloc_i     (u_cache.g_cache.alloc),
+      .alloc_way_i (u_cache.g_cache.alloc_way),
+      .fill_i      (u_cache.g_cache.fill),
+      .fill_set_i  (u_cache.g_cache.fill_set),
+      .fill_way_i  (u_cache.g_cache.fill_way),
+      .fill_ok_i   (u_cache.g_cache.fill_ok),
+      .snoop_i     (u_cache.g_cache.snoop_apply),
+      .snoop_set_i (u_cache.g_cache.snoop_set),
+      .snoop_ways_i(u_cache.g_cache.snoop_ways),
+      .invalidate_i(cmd_i.invalidate),
+      .valid_q     (u_cache.g_cache.u_state.valid_q),
+      .valid_d     (u_cache.g_cache.u_state.valid_d),
+      .pending_q   (u_cache.g_cache.u_state.pending_q),
+      .drop_q      (u_cache.g_cache.u_state.drop_q),
+      .pinned_q    (u_cache.g_cache.u_state.pinned_q),
+      .count_q     (u_cache.g_cache.u_state.count_q)
+  );
+
+  cur_cache_fill_props #(
+      .Sets      (Sets),
+      .Ids       (Ids),
+      .BurstLines(MaxLines)
+  ) u_fill_props (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .mem_req_o    (mem_req),
+      .mem_rsp_i    (mem_rsp_i),
+      .cmd_i        (cmd_i),
+      .snoop_valid_i(snoop_valid_i),
+      .snoop_ready_o(snoop_ready),
+      .snoop_i      (snoop_i),
+      .fill_i       (u_cache.g_cache.fill),
+      .fill_set_i   (u_cache.g_cache.fill_set),
+      .fill_way_i   (u_cache.g_cache.fill_way),
+      .fill_id_i    (u_cache.g_cache.fill_id),
+      .valid_q      (u_cache.g_cache.u_state.valid_q)
+  );
+
+  // Environment: reset once, then the reorder buffer, memory and write port by their contracts
+  logic           reset_done = 1'b0;
+  logic           rob_wait_q = 1'b0;
+  logic           mem_wait_q = 1'b0;
+  logic           snoop_wait_q = 1'b0;
+  row_ar_t        rob_ar_q;
+  cache_ar_t      rob_side_q;
+  row_r_t         mem_r_q;
+  snoop_t         snoop_q;
+  logic [Ids-1:0] rob_busy_q = '0;
+  logic [6:0]     mem_left_q [Ids];
+
+  initial begin
+    for (int i = 0; i < Ids; i++) begin
+      mem_left_q[i] = '0;
+    end
+  end
+
+  logic rob_ar_fire;
+  logic rob_r_last;
+  logic mem_ar_fire;
+  logic mem_r_fire;
+
+  assign rob_ar_fire = rob_req_i.ar_valid && rob_rsp.ar_ready;
+  assign rob_r_last  = rob_rsp.r_valid && rob_req_i.r_ready && rob_rsp.r.last;
+  assign mem_ar_fire = mem_req.ar_valid && mem_rsp_i.ar_ready;
+  assign mem_r_fire  = mem_rsp_i.r_valid && mem_req.r_ready;
+
+  always @(posedge clk_i) begin
+    reset_done   <= 1'b1;
+    rob_wait_q   <= rst_ni && rob_req_i.ar_valid && !rob_rsp.ar_ready;
+    rob_ar_q     <= rob_req_i.ar;
+    rob_side_q   <= rob_ar_side_i;
+    mem_wait_q   <= rst_ni && mem_rsp_i.r_valid && !mem_req.r_ready;
+    mem_r_q      <= mem_rsp_i.r;
+    snoop_wait_q <= rst_ni && snoop_valid_i && !snoop_ready;
+    snoop_q      <= snoop_i;
+    if (rst_ni) begin
+      for (int i = 0; i < Ids; i++) begin
+        if (rob_ar_fire && rob_req_i.ar.id == RowIdW'(i)) rob_busy_q[i] <= 1'b1;
+        if (rob_r_last && rob_rsp.r.id == RowIdW'(i)) rob_busy_q[i] <= 1'b0;
+        if (mem_ar_fire && mem_req.ar.id == RowIdW'(i)) begin
+          mem_left_q[i] <= 7'(mem_req.ar.len) + 7'd1;
+        end else if (mem_r_fire && mem_rsp_i.r.id == RowIdW'(i)) begin
+          mem_left_q[i] <= mem_left_q[i] - 7'd1;
+        end
+      end
+    end
+  end
+
+  always @(*) begin
+    assume (rst_ni == reset_done);
+    assume (rob_req_i.r_ready);
+
+    // Reads of the reorder buffer: unique small IDs, short bursts inside a page
+    if (rob_wait_q) begin
+      assume (rob_req_i.ar_valid && rob_req_i.ar == rob_ar_q && rob_ar_side_i == rob_side_q);
+    end
+    if (rob_req_i.ar_valid) begin
+      assume (rob_req_i.ar.id < RowIdW'(Ids));
+      assume (!rob_busy_q[rob_req_i.ar.id[IdW-1:0]] || rob_wait_q);
+      assume (rob_req_i.ar.len < 8'(MaxLines));
+      assume (rob_req_i.ar.addr[5:0] == '0);
+      assume (32'(rob_req_i.ar.addr[11:6]) + 32'(rob_req_i.ar.len) < 64);
+      assume (rob_req_i.ar.burst == 2'b01 && rob_req_i.ar.size == 3'd6);
+      assume (!rob_ar_side_i.alloc || rob_ar_side_i.lookup);
+    end
+
+    // Memory beats only for reads in flight, RLAST on the last, held while stalled
+    if (mem_wait_q) begin
+      assume (mem_rsp_i.r_valid && mem_rsp_i.r == mem_r_q);
+    end
+    if (mem_rsp_i.r_valid) begin
+      assume (mem_rsp_i.r.id < RowIdW'(Ids));
+      assume (mem_left_q[mem_rsp_i.r.id[IdW-1:0]] != '0);
+      assume (mem_rsp_i.r.last == (mem_left_q[mem_rsp_i.r.id[IdW-1:0]] == 7'd1));
+    end
+
+    // Snoops of up to four lines inside a page, held until taken
+    if (snoop_wait_q) begin
+      assume (snoop_valid_i && snoop_i == snoop_q);
+    end
+    if (snoop_valid_i) begin
+      assume (snoop_i.len < 8'(MaxLines));
+      assume (32'(snoop_i.line[11:6]) + 32'(snoop_i.len) < 64);
+    end
+  end
+
+  // Reachability of the cases the properties are about
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      c_replace_valid :
+      cover (u_cache.g_cache.commit && u_cache.g_cache.alloc &&
+             u_cache.g_cache.u_state.valid_q[u_cache.g_cache.commit_set][u_cache.g_cache.alloc_way]);
+      c_no_candidate :
+      cover (u_cache.g_cache.commit && !u_cache.g_cache.alloc && !u_cache.g_cache.hit &&
+             &(u_cache.g_cache.u_state.pending_q[u_cache.g_cache.commit_set] |
+               u_cache.g_cache.u_state.pinned_q[u_cache.g_cache.commit_set]));
+      c_dropped_fill :
+      cover (u_cache.g_cache.fill && u_cache.g_cache.fill_ok &&
+             u_cache.g_cache.u_state.drop_q[u_cache.g_cache.fill_set][u_cache.g_cache.fill_way]);
+    end
+  end
+
+endmodule
+`endif
+/* verilator lint_on DECLFILENAME */
+/* verilator lint_on UNUSEDPARAM */
+/* verilator lint_on UNUSEDSIGNAL */
