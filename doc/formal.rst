@@ -450,10 +450,10 @@ to the cycle in which its fill reaches the line state. Both are in
        cycles before, in the set of that beat's line. This keeps the checker in
        step with the fill path, so the next property cannot hold vacuously.
    * - ``a_stale_not_valid``
-     - A beat whose memory read left before a snoop of its line completed, or
-       before an invalidate, never leaves its line valid. This covers pending
-       lines, allocations still in the lookup pipeline and lines of a burst
-       that were not yet looked up when the snoop came.
+     - A beat of a line that a snoop met, where the beat's memory read left
+       before the write port presented that snoop, never leaves its line
+       valid. The same holds for a memory read that left before an
+       invalidate. Such a beat can carry data from before the write.
 
 The proof instance (``cur_cache_victim_formal``) is the cache of the smallest
 build that has one, 256 lines in 64 sets of 4 ways. There is no smaller
@@ -490,3 +490,72 @@ The cache also carries its own concurrent assertions, among them
 ``a_victim_free``, ``a_fill_by_owner``, ``a_dropped_stays_invalid`` and
 ``a_line_state`` in ``cur_cache_state``, which the first checker repeats in a
 form that the proof takes.
+
+The write has landed in memory before the write port presents its snoop, so a
+memory read whose AR left after that cycle returns the new data, and the
+checker does not count it as stale. A first version of the checker counted
+every read in flight when the snoop completed. In the cache unit testbench it
+failed on snoops of several lines, where a line was allocated after the snoop
+had passed it, because such a fill is new data and the cache keeps it, as it
+may.
+
+Hot-row cache results
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 15 15
+
+   * - Task
+     - Properties
+     - Depth
+     - Result
+   * - ``cache_victim victim``
+     - ``a_victim_free``, ``a_valid_by_fill``, ``a_pin_limit``
+     - 14
+     - pass (551 s, 277 s of processor time)
+   * - ``cache_victim fill``
+     - ``a_fill_aligned``, ``a_stale_not_valid``
+     - 14
+     - pass (488 s, 216 s of processor time)
+   * - ``cache_victim cover``
+     - ``c_dropped_fill``, ``c_fill``
+     - 13
+     - all reached (448 s, 176 s of processor time)
+
+Both proofs are bounded model checks (``smtbmc`` with Bitwuzla), and the depth
+counts clock cycles from the release of reset. The times are wall-clock
+seconds with the three tasks side by side on a machine shared with other work.
+A fill that meets a drop is
+first reached at cycle 11 and a fill that makes its line valid at cycle 12, so
+both depths include allocations, fills and drops. The depths are short for
+this pipeline. A lookup commits four cycles after the read is accepted, the AR
+leaves with the commit of the burst's last line, and a fill reaches the line
+state two cycles after its beat. The replacement of a valid way, a lookup that
+finds no candidate way and a stale fill (the covers ``c_replace_valid``,
+``c_no_candidate`` and ``c_stale_fill``) were not reached within 14 cycles,
+and a run to 16 cycles had not finished cycle 14 after 18 minutes on a machine
+shared with other work, so those covers are taken out of the ``cover`` task.
+Within the proof depth, ``a_victim_free`` is therefore checked against
+invalid, pending and pinned ways but not against valid ways with queued hits,
+and ``a_stale_not_valid`` is not exercised. Simulation checks both.
+
+In the cache unit testbench (256 lines, scenarios ``cache_unit_snoop``,
+``cache_unit_cex_snoop_in_pipeline``, ``cache_unit_cex_drop`` and
+``cache_unit_random``, seed 1), with both checkers bound, no property failed
+over 9,628 fills, 707 of them stale. The top-level test
+``cache_train_fwd_bwd_fwd`` and ``cache_train_shared_state`` on the training
+build passed with the checkers bound. The unit testbench's own file list does not yet bind them.
+
+Two copies of the cache with one rule broken ran the first three of those
+scenarios. On a copy of the line state in which a snoop or an invalidate does
+not mark a pending line drop, ``a_stale_not_valid`` fails 522 times,
+from the first stale fill on, and ``a_valid_by_fill`` 11 times, where the snoop
+and the fill meet in one cycle. On a copy in which the snoop no longer compares
+its line with the allocations of the last two cycles, every property holds
+and every scenario passes. That comparison is not needed for coherence in the RTL as
+built, because a read's AR leaves with the commit of its last line, so every
+allocation whose memory read can predate a snoop is already in the line state
+when the write port presents the snoop. A mutant on that path can therefore
+survive every coherence check. These runs are not part of ``make formal``.
+

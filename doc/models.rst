@@ -393,9 +393,9 @@ invalidate command covers, and a read that is not looked up never touches the
 line state. Overlapping writes and writes of several lines in one set are left
 out, because a burst meets each set at most once and each snoop is one line a
 cycle. Larger sizes are left out to keep the run within the five minute limit.
-With three ways the model also passes, but at 2,872,926 states it took 345 s,
-and with three reads it had explored 5.25 million states after 420 s without
-finishing.
+With three ways the model also passes, but at 2,872,926 states it took 345 s
+on three threads, and with three reads it had explored 5.25 million states
+after 420 s on three threads without finishing.
 
 Decisions for the cache
 -----------------------

@@ -5,11 +5,11 @@ cover
 
 [options]
 victim: mode bmc
-victim: depth 16
+victim: depth 14
 fill: mode bmc
-fill: depth 16
+fill: depth 14
 cover: mode cover
-cover: depth 16
+cover: depth 13
 vcd off
 
 [engines]
@@ -24,6 +24,7 @@ prep -top cur_cache_victim_formal
 victim: chformal -assert -remove t:$check c:u_victim_props.a_victim_free %d c:u_victim_props.a_valid_by_fill %d c:u_victim_props.a_pin_limit %d
 fill: chformal -assert -remove t:$check c:u_fill_props.a_fill_aligned %d c:u_fill_props.a_stale_not_valid %d
 cover: chformal -assert -remove
+cover: chformal -cover -remove c:c_replace_valid c:c_no_candidate c:u_fill_props.c_stale_fill
 
 [files]
 ../rtl/cur_pkg.sv

@@ -92,7 +92,8 @@ module cur_cache_fill_props #(
     parameter int unsigned BurstLines = 64,
     localparam int unsigned SetW      = $clog2(Sets),
     localparam int unsigned LineAddrW = cur_pkg::AddrW - 6,
-    localparam int unsigned BeatW     = $clog2(BurstLines)
+    localparam int unsigned BeatW     = $clog2(BurstLines),
+    localparam int unsigned IdW       = $clog2(Ids)
 ) (
     input logic                                  clk_i,
     input logic                                  rst_ni,
@@ -111,20 +112,33 @@ module cur_cache_fill_props #(
 
   import cur_pkg::*;
 
-  // Lines of a completed snoop
+  // Lines of a completed snoop. The write has landed before the snoop is first presented, so
+  // only reads whose AR left before then can bring back older data.
   logic                 snooped;
+  logic                 snoop_wait_q;
+  logic                 snoop_start;
   logic [LineAddrW-1:0] snoop_last;
 
-  assign snooped    = snoop_valid_i && snoop_ready_o;
-  assign snoop_last = snoop_i.line + LineAddrW'(snoop_i.len);
+  assign snooped     = snoop_valid_i && snoop_ready_o;
+  assign snoop_start = snoop_valid_i && !snoop_wait_q;
+  assign snoop_last  = snoop_i.line + LineAddrW'(snoop_i.len);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_wait_q <= 1'b0;
+    end else begin
+      snoop_wait_q <= snoop_valid_i && !snoop_ready_o;
+    end
+  end
 
   function automatic logic in_snoop(logic [LineAddrW-1:0] line);
     return line >= snoop_i.line && line <= snoop_last;
   endfunction
 
-  // Each memory read: its first line and the beats that a completed snoop or invalidate has
-  // met since its AR left
+  // Each memory read: its first line, whether its AR left before the snoop in progress, and the
+  // beats that a completed snoop or an invalidate has met since its AR left
   logic [LineAddrW-1:0]  base_q [Ids];
+  logic [Ids-1:0]        early_q;
   logic [BurstLines-1:0] stale_q[Ids];
   logic [BeatW-1:0]      beat_q [Ids];
   logic                  ar_fire;
@@ -137,21 +151,28 @@ module cur_cache_fill_props #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      early_q <= '0;
       for (int i = 0; i < Ids; i++) begin
         base_q[i]  <= '0;
         stale_q[i] <= '0;
         beat_q[i]  <= '0;
       end
     end else begin
+      if (snoop_start) begin
+        early_q <= '1;
+      end
       for (int i = 0; i < Ids; i++) begin
         for (int b = 0; b < BurstLines; b++) begin
-          if (cmd_i.invalidate || (snooped && in_snoop(base_q[i] + LineAddrW'(b)))) begin
+          if (cmd_i.invalidate ||
+              ((snoop_start || early_q[i]) && snooped && in_snoop(base_q[i] + LineAddrW'(b))))
+          begin
             stale_q[i][b] <= 1'b1;
           end
         end
       end
       if (ar_fire) begin
         base_q[mem_req_o.ar.id]  <= ar_line;
+        early_q[mem_req_o.ar.id] <= 1'b0;
         stale_q[mem_req_o.ar.id] <= '0;
       end
       if (r_fire) begin
@@ -186,9 +207,10 @@ module cur_cache_fill_props #(
     end else begin
       beat_d1_q       <= beat_in;
       beat_d2_q       <= beat_d1_q;
-      beat_d1_q.stale <= beat_in.stale || cmd_i.invalidate || (snooped && in_snoop(beat_in.line));
+      beat_d1_q.stale <= beat_in.stale || cmd_i.invalidate ||
+          (early_q[beat_in.id[IdW-1:0]] && snooped && in_snoop(beat_in.line));
       beat_d2_q.stale <= beat_d1_q.stale || cmd_i.invalidate ||
-          (snooped && in_snoop(beat_d1_q.line));
+          (early_q[beat_d1_q.id[IdW-1:0]] && snooped && in_snoop(beat_d1_q.line));
     end
   end
 

@@ -9,10 +9,10 @@ mkdir -p "$out"
 
 # Start the longest tasks first, so that the last one to finish starts at once. The list is in
 # order of processor time, and a task not in it starts after these, in file order.
-longest_first="merge_order:order merge_order:credit merge_order:bags merge_deep:cover
-  split_credit:grant merge_order:cover merge_deep:deep split_credit:slots split_credit:cover
-  merge_order:good merge_order:token hazard_own:order split_credit:order hazard_own:own
-  split_credit:credit hazard_own:cover"
+longest_first="cache_victim:victim cache_victim:fill cache_victim:cover merge_order:order
+  merge_order:credit merge_order:bags merge_deep:cover split_credit:grant merge_order:cover
+  merge_deep:deep split_credit:slots split_credit:cover merge_order:good merge_order:token
+  hazard_own:order split_credit:order hazard_own:own split_credit:credit hazard_own:cover"
 
 # Check the tools first, because a proof that cannot run has failed
 missing=0
