@@ -50,11 +50,11 @@ properties instead. A cover that is never reached is an error too.
    * - ``cache.m``
      - 1,060,478
      - 6,349,516
-     - 125 to 185 s
+     - 95 to 185 s
      - pass
 
-The times are the range of two runs on an eight-core machine that was shared
-with other work. The hazard and cache models spend most of their time proving
+The times are the range of two runs, three for the cache model, on an
+eight-core machine that was shared with other work. The hazard and cache models spend most of their time proving
 their liveness properties. A state of the cache model takes 105 bits after
 symmetry reduction over ways, addresses and read IDs.
 
@@ -414,8 +414,8 @@ Writing the model needed these rules. The RTL must follow them.
   sends a burst's AR with its last line, which meets this. A memory read that
   came before the lookup could miss a snoop between the two.
 * A beat never reaches the cache before its line's allocation is committed.
-  The RTL meets this because the AR leaves after the commit of the burst's
-  last line.
+  The RTL meets this because the AR leaves with the commit of the burst's last
+  line, and a beat comes only after its AR.
 * After an invalidate the data of a write of another master that had landed
   before it may be relied on, because every fill in flight is dropped.
 
