@@ -416,3 +416,146 @@ byte of its data. No property failed there. The update unit itself carries the
 same rules as concurrent assertions at the end of ``cur_update``: at most one
 read-modify-write per entry, claims of an entry in batch order, one release per
 claim and nothing issued after a read or write error.
+
+Hot-row cache
+=============
+
+The cache must never replace a way that a read still needs, and it must never
+keep the data of a fill that may be older than a completed write. Two checkers
+watch it. ``cur_cache_victim_props`` watches the line state (``cur_cache_state``):
+its commit, fill, snoop and command inputs and its state flops.
+``cur_cache_fill_props`` watches the memory side, the commands and the snoop
+port of ``cur_cache``, keeps for each memory read the beats that a completed
+snoop or an invalidate has met since its AR left, and follows each memory beat
+to the cycle in which its fill reaches the line state. Both are in
+``formal/cache_victim_props.sv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Property
+     - Holds when
+   * - ``a_victim_free``
+     - An allocation takes a way that is neither pending nor pinned and has no
+       queued hit.
+   * - ``a_valid_by_fill``
+     - A line becomes valid only through an OKAY fill of its pending way that
+       is not marked drop and that no snoop or invalidate meets in the same
+       cycle.
+   * - ``a_pin_limit``
+     - No set has four pinned ways.
+   * - ``a_fill_aligned``
+     - Every fill of the line state is the memory beat of the same read two
+       cycles before, in the set of that beat's line. This keeps the checker in
+       step with the fill path, so the next property cannot hold vacuously.
+   * - ``a_stale_not_valid``
+     - A beat of a line that a snoop met, where the beat's memory read left
+       before the write port presented that snoop, never leaves its line
+       valid. The same holds for a memory read that left before an
+       invalidate. Such a beat can carry data from before the write.
+
+The proof instance (``cur_cache_victim_formal``) is the cache of the smallest
+build that has one, 256 lines in 64 sets of 4 ways. There is no smaller
+formal-only size, because the RTL needs at least 64 sets so that a burst of up
+to 64 lines meets each set at most once. The assumptions restate the contracts
+of the neighbours, narrowed to keep the proof small:
+
+* reset is released after the first cycle;
+* the reorder buffer uses read IDs 0 to 3, unique among its reads in flight,
+  with INCR bursts of 64-byte beats of up to 4 lines inside a 4 KB page, holds
+  its AR while ARREADY is low and keeps RREADY high;
+* memory returns beats only for reads in flight, with RLAST on the last, any
+  response, in any order between IDs, and holds a beat while RREADY is low;
+* the write port presents snoops of up to 4 lines inside a page and holds each
+  until the cache takes it;
+* the enable, the pin windows and the commands are free.
+
+The data RAM's read data is a cut point, because no property looks at data.
+The ``cover`` task reaches a fill that meets a drop, a beat of a read that a
+snoop has met arriving at a fill, the replacement of a valid way and a lookup
+that finds no candidate way.
+
+In simulation the checkers are bound into every cache of the top-level
+testbench by ``dv/tb/tb_binds.sv``. ``cur_cache_fill_props`` is bound through
+``cur_cache_checks``, which reaches the fill path by upward names and exists
+only in builds with a cache:
+
+.. code-block:: systemverilog
+
+   bind cur_cache_state cur_cache_victim_props #(.Sets(Sets), .CountW(CountW)) u_victim_props (.*);
+   bind cur_cache cur_cache_checks #(.Cfg(Cfg)) u_checks (.*);
+
+The cache also carries its own concurrent assertions, among them
+``a_victim_free``, ``a_fill_by_owner``, ``a_dropped_stays_invalid`` and
+``a_line_state`` in ``cur_cache_state``, which the first checker repeats in a
+form that the proof takes.
+
+The write has landed in memory before the write port presents its snoop, so a
+memory read whose AR left after that cycle returns the new data, and the
+checker does not count it as stale. A first version of the checker counted
+every read in flight when the snoop completed. In the cache unit testbench it
+failed on snoops of several lines, where a line was allocated after the snoop
+had passed it, because such a fill is new data and the cache keeps it, as it
+may.
+
+Hot-row cache results
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 15 15
+
+   * - Task
+     - Properties
+     - Depth
+     - Result
+   * - ``cache_victim victim``
+     - ``a_victim_free``, ``a_valid_by_fill``, ``a_pin_limit``
+     - 14
+     - pass (551 s, 277 s of processor time)
+   * - ``cache_victim fill``
+     - ``a_fill_aligned``, ``a_stale_not_valid``
+     - 14
+     - pass (488 s, 216 s of processor time)
+   * - ``cache_victim cover``
+     - ``c_dropped_fill``, ``c_fill``
+     - 13
+     - all reached (448 s, 176 s of processor time)
+
+Both proofs are bounded model checks (``smtbmc`` with Bitwuzla), and the depth
+counts clock cycles from the release of reset. The times are wall-clock
+seconds with the three tasks side by side on a machine shared with other work.
+A fill that meets a drop is
+first reached at cycle 11 and a fill that makes its line valid at cycle 12, so
+both depths include allocations, fills and drops. The depths are short for
+this pipeline. A lookup commits four cycles after the read is accepted, the AR
+leaves with the commit of the burst's last line, and a fill reaches the line
+state two cycles after its beat. The replacement of a valid way, a lookup that
+finds no candidate way and a stale fill (the covers ``c_replace_valid``,
+``c_no_candidate`` and ``c_stale_fill``) were not reached within 14 cycles,
+and a run to 16 cycles had not finished cycle 14 after 18 minutes on a machine
+shared with other work, so those covers are taken out of the ``cover`` task.
+Within the proof depth, ``a_victim_free`` is therefore checked against
+invalid, pending and pinned ways but not against valid ways with queued hits,
+and ``a_stale_not_valid`` is not exercised. Simulation checks both.
+
+In the cache unit testbench (256 lines, scenarios ``cache_unit_snoop``,
+``cache_unit_cex_snoop_in_pipeline``, ``cache_unit_cex_drop`` and
+``cache_unit_random``, seed 1), with both checkers bound, no property failed
+over 9,628 fills, 707 of them stale. The top-level test
+``cache_train_fwd_bwd_fwd`` and ``cache_train_shared_state`` on the training
+build passed with the checkers bound. The unit testbench's own file list does not yet bind them.
+
+Two copies of the cache with one rule broken ran the first three of those
+scenarios. On a copy of the line state in which a snoop or an invalidate does
+not mark a pending line drop, ``a_stale_not_valid`` fails 522 times,
+from the first stale fill on, and ``a_valid_by_fill`` 11 times, where the snoop
+and the fill meet in one cycle. On a copy in which the snoop no longer compares
+its line with the allocations of the last two cycles, every property holds
+and every scenario passes. That comparison is not needed for coherence in the RTL as
+built, because a read's AR leaves with the commit of its last line, so every
+allocation whose memory read can predate a snoop is already in the line state
+when the write port presents the snoop. A mutant on that path can therefore
+survive every coherence check. These runs are not part of ``make formal``.
+
