@@ -17,7 +17,7 @@ include tools/signoff.mk
 MUTANT_UNITS ?= regs idx split gather rob reduce arith merge post out update
 
 .PHONY: all lint lint-verilator lint-slang test elab coverage formal deep-bag deep-bag-top mutants planted model synth \
-        pnr pnr-synth pnr-layout pnr-flow pnr-report signoff signoff-eq signoff-gls print-sim print-tools clean
+        pnr pnr-unit pnr-synth pnr-layout pnr-flow pnr-eq pnr-report signoff signoff-eq signoff-gls print-sim print-tools clean
 
 all: lint test elab
 
@@ -110,10 +110,25 @@ model:
 synth:
 	$(SYNTH_RUN)
 
-# Layout of one build at the stated clock, outside CI
+# Units of each build that are laid out one at a time, each from its wrapper in syn/units
+PNR_UNITS_reduced       := glue regs idx split gather rob unpack reduce merge post out_stream
+PNR_UNITS_train_reduced := glue regs idx split gather rob unpack reduce merge post out_axi \
+                           update_ctl_front update_ctl_read update_ctl_write update_ctl_adagrad \
+                           update_grad update_row update_rate update_sum update_align update_hazard
+PNR_UNITS ?= $(PNR_UNITS_$(PNR_BUILD))
+
+# Layout of every unit of one build at the stated clock, outside CI; a failed unit stops none
 pnr:
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
+	done; \
+	$(MAKE) --no-print-directory pnr-report || status=1; \
+	exit $$status
+
+pnr-unit:
 	@$(MAKE) --no-print-directory pnr-synth
 	@$(MAKE) --no-print-directory pnr-layout
+	@$(MAKE) --no-print-directory pnr-eq
 
 pnr-synth:
 	@echo "pnr: synthesis of $(PNR_TOP)"
@@ -124,10 +139,13 @@ pnr-layout:
 	@echo "pnr: layout of $(PNR_TOP), log in $(PNR_OUT)/flow.log"
 	@$(PNR_WRAP) $(MAKE) --no-print-directory pnr-flow
 	@$(PNR_COPY_RUN)
-	@$(MAKE) --no-print-directory pnr-report
 
 pnr-flow:
 	@$(PNR_FLOW_RUN)
+
+# Equivalence of the routed netlist of one unit with its RTL
+pnr-eq:
+	@$(MAKE) --no-print-directory signoff-eq $(PNR_EQ_ARGS)
 
 pnr-report:
 	@$(PNR_REPORT_RUN)

@@ -22,13 +22,23 @@ PNR_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_256x32 \
 export ADDITIONAL_LEFS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 10 10
 
 # Floorplan and placement
 export CORE_UTILIZATION  = 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
+
+# Give a unit whose cells need less room than its pins a fixed die. The job table alone takes
+# about 4,400 pins, and at two M4 or M5 tracks a pin they need about 160 um of each edge.
+PNR_WIDE_UNITS = cur_unit_glue cur_unit_regs cur_unit_split cur_unit_gather cur_unit_post \
+                 cur_unit_out_stream
+ifneq ($(filter $(DESIGN_NAME),$(PNR_WIDE_UNITS)),)
+export CORE_UTILIZATION =
+export DIE_AREA  = 0 0 170 170
+export CORE_AREA = 2 2 168 168
+endif
 
 # Time data pins only until placement has buffered the resets
 export PRE_FLOORPLAN_TCL           = $(PNR_HOME)/syn/pnr/data_pins.tcl

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
-# Layout report of one or more builds
+# Layout report of the units of one build
 
+import argparse
 import re
 import sys
 from pathlib import Path
@@ -8,9 +9,10 @@ from pathlib import Path
 CORNERS = ("wc", "bc")
 CHECKS = ("setup", "hold")
 EQUIVALENCE_KEYS = ("netlist", "equivalence", "equivalence_exit", "equivalence_seconds")
-SUMMARY_KEYS = ["cells", "macros", "core_area", "unrouted_nets"] + [
+SUMMARY_KEYS = ["cells", "flops", "macros", "core_area", "utilization", "unrouted_nets"] + [
     f"{corner}_{check}_{kind}" for corner in CORNERS for check in CHECKS for kind in ("ws", "tns")
 ]
+SYNTH_KEYS = ("cells", "registers", "slack")
 
 
 class ReportError(Exception):
@@ -48,75 +50,94 @@ def count_drc(path):
     if not path.is_file():
         raise ReportError(f"missing {path}")
     count = 0
-    for number, line in enumerate(path.read_text().splitlines(), 1):
+    for line_number, line in enumerate(path.read_text().splitlines(), 1):
         if line.startswith("violation type:"):
             count += 1
         elif line and not line.startswith((" ", "\t")):
-            raise ReportError(f"{path}:{number}: unparsed line: {line!r}")
+            raise ReportError(f"{path}:{line_number}: unparsed line: {line!r}")
     return count
 
 
-def report(out_dir, signoff_dir):
+def read_unit(out_dir, signoff_dir):
     out_dir = Path(out_dir)
     found = sorted(out_dir.glob("reports/asap7/*/base"))
     if len(found) != 1:
         raise ReportError(f"{out_dir}: expected one report folder, found {len(found)}")
     reports = found[0]
-    top = reports.parent.name
-    print(f"report: {top} from {reports}")
-    summary = read_pairs(reports / "6_summary.rpt", SUMMARY_KEYS, SUMMARY_KEYS, number)
-    drc = count_drc(reports / "5_route_drc.rpt")
-    equivalence = read_pairs(Path(signoff_dir) / "equivalence.txt", EQUIVALENCE_KEYS,
-                             ("equivalence",), str)["equivalence"]
+    unit = read_pairs(reports / "6_summary.rpt", SUMMARY_KEYS, SUMMARY_KEYS, number)
+    unit["drc"] = count_drc(reports / "5_route_drc.rpt")
+    unit["equivalence"] = read_pairs(Path(signoff_dir) / "equivalence.txt", EQUIVALENCE_KEYS,
+                                     ("equivalence",), str)["equivalence"]
+    return unit
 
-    rows = [
-        ("cells", f"{summary['cells']:,.0f}"),
-        ("core area (um2)", f"{summary['core_area']:,.0f}"),
-        ("macros", f"{summary['macros']:.0f}"),
-    ]
-    for corner in CORNERS:
-        for check in CHECKS:
-            worst = summary[f"{corner}_{check}_ws"]
-            total = summary[f"{corner}_{check}_tns"]
-            rows.append((f"{corner.upper()} {check} WNS / TNS (ps)", f"{worst:.1f} / {total:.1f}"))
-    rows += [
-        ("unrouted nets", f"{summary['unrouted_nets']:.0f}"),
-        ("router DRC violations", str(drc)),
-        ("equivalence", equivalence),
-    ]
-    width = max(len(name) for name, _ in rows)
-    for name, value in rows:
-        print(f"  {name:<{width}}  {value}")
 
+def failures_of(unit):
     failures = []
     for corner in CORNERS:
         for check in CHECKS:
-            if summary[f"{corner}_{check}_ws"] < 0:
+            if unit[f"{corner}_{check}_ws"] < 0:
                 failures.append(f"negative {check} slack at {corner.upper()}")
-    if summary["unrouted_nets"] > 0:
+    if unit["unrouted_nets"] > 0:
         failures.append("unrouted nets")
-    if drc > 0:
+    if unit["drc"] > 0:
         failures.append("router DRC violations")
-    if equivalence != "pass":
-        failures.append("equivalence failed")
-    for failure in failures:
-        print(f"report: {top}: FAIL: {failure}")
-    return not failures
+    if unit["equivalence"] != "pass":
+        failures.append(f"equivalence {unit['equivalence']}")
+    return failures
 
 
-def main(args):
-    if not args or len(args) % 2:
-        print("usage: report.py LAYOUT_DIR SIGNOFF_DIR [LAYOUT_DIR SIGNOFF_DIR ...]", file=sys.stderr)
-        return 2
-    passed = True
-    for out_dir, signoff_dir in zip(args[::2], args[1::2]):
+def slack(unit, corner, check):
+    return f"{unit[f'{corner}_{check}_ws']:.1f} / {unit[f'{corner}_{check}_tns']:.1f}"
+
+
+def main(argv):
+    parser = argparse.ArgumentParser(description="Layout report of the units of one build")
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--synth", required=True, help="summary of the build's synthesis")
+    parser.add_argument("units", nargs="+", help="UNIT LAYOUT_DIR SIGNOFF_DIR, repeated")
+    args = parser.parse_args(argv)
+    if len(args.units) % 3:
+        parser.error("units come as UNIT LAYOUT_DIR SIGNOFF_DIR")
+
+    header = ["unit", "cells", "flops", "macros", "util %", "WC setup WNS / TNS",
+              "WC hold WNS / TNS", "BC setup WNS / TNS", "BC hold WNS / TNS", "unrouted",
+              "DRC", "equivalence"]
+    rows = []
+    problems = []
+    total_cells = 0
+    for name, out_dir, signoff_dir in zip(args.units[::3], args.units[1::3], args.units[2::3]):
+        print(f"report: reading {name} from {out_dir}")
         try:
-            passed &= report(out_dir, signoff_dir)
+            unit = read_unit(out_dir, signoff_dir)
         except ReportError as error:
-            print(f"report: FAIL: {error}")
-            passed = False
-    print("report: pass" if passed else "report: fail")
-    return 0 if passed else 1
+            problems.append(f"{name}: {error}")
+            rows.append([name] + ["missing"] * (len(header) - 1))
+            continue
+        total_cells += unit["cells"]
+        rows.append([
+            name, f"{unit['cells']:,.0f}", f"{unit['flops']:,.0f}", f"{unit['macros']:.0f}",
+            f"{unit['utilization']:.1f}", slack(unit, "wc", "setup"), slack(unit, "wc", "hold"),
+            slack(unit, "bc", "setup"), slack(unit, "bc", "hold"),
+            f"{unit['unrouted_nets']:.0f}", str(unit["drc"]), unit["equivalence"]])
+        problems += [f"{name}: {failure}" for failure in failures_of(unit)]
+
+    # Print the table with every column as wide as its longest entry
+    widths = [max(len(row[column]) for row in rows + [header]) for column in range(len(header))]
+    for row in [header] + rows:
+        print("  ".join(entry.ljust(width) for entry, width in zip(row, widths)).rstrip())
+
+    # Set the units' cells beside the synthesis of the whole build
+    try:
+        synth = read_pairs(Path(args.synth), SYNTH_KEYS, SYNTH_KEYS, number)
+        print(f"report: {args.build}: units {total_cells:,.0f} cells after layout, "
+              f"whole build {synth['cells']:,.0f} cells after synthesis")
+    except ReportError as error:
+        problems.append(f"{args.build}: synthesis of the whole build: {error}")
+
+    for problem in problems:
+        print(f"report: FAIL: {problem}")
+    print("report: pass" if not problems else "report: fail")
+    return 0 if not problems else 1
 
 
 if __name__ == "__main__":

@@ -57,15 +57,19 @@ equivalence() {
     cp -r "$hints" "$work/in/stages"
   fi
 
-  # Write the reference of the RTL
-  if [[ $build == train_* ]]; then
+  # Write the reference of the RTL, from a build or from the wrapper of one unit
+  if [[ $build == train_* || $top == cur_unit_train_* ]]; then
     list=rtl/cur_sls_train.f
   else
     list=rtl/cur_sls_infer.f
   fi
+  source=syn/builds/$top.sv
+  if [ ! -f "$root/$source" ]; then
+    source=syn/units/$top.sv
+  fi
   echo "signoff: writing the reference"
   if ! (cd "$root" && eval "$(fill "$CUR_EQ_REF" top "$top" out "$work/in/ref.v" \
-      files "-f $list syn/builds/$top.sv")") > "$work/ref.log" 2>&1; then
+      files "-f $list $source")") > "$work/ref.log" 2>&1; then
     tail -20 "$work/ref.log"
     record equivalence reference-failed equivalence
     return 1

@@ -4,26 +4,36 @@ set summary_file $::env(REPORTS_DIR)/6_summary.rpt
 set summary [open $summary_file w]
 set block [ord::get_db_block]
 
-# Count logic cells and macros
+# Count logic cells, flops and macros, and their area
 set physical_only [find_physical_only_masters]
+set dbu [$block getDbUnitsPerMicron]
 set cells 0
+set flops 0
 set macros 0
+set placed_area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
   if {[$master isBlock]} {
     incr macros
+    set placed_area [expr {$placed_area + $area}]
   } elseif {[lsearch -exact $physical_only [$master getName]] < 0} {
     incr cells
+    set placed_area [expr {$placed_area + $area}]
+    if {[$master isSequential]} {
+      incr flops
+    }
   }
 }
 puts $summary "cells $cells"
+puts $summary "flops $flops"
 puts $summary "macros $macros"
 
-# Report the core area in square microns
+# Report the core area in square microns and the share that cells and macros take
 set core [$block getCoreArea]
-set dbu [$block getDbUnitsPerMicron]
 set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
 puts $summary [format "core_area %.1f" $core_area]
+puts $summary [format "utilization %.1f" [expr {100.0 * $placed_area / $core_area}]]
 
 # Count signal nets with two or more pins and no wire
 set unrouted 0
