@@ -148,13 +148,24 @@ module cur_fp_add (
     end
   end
 
-  // Stop at the minimum exponent so that subnormal results stay exact
-  assign near_shift = ({2'b00, s2_exp} <= (ExpW + 2)'(near_leading - 1'b1)) ?
-      LzW'(s2_exp - 1'b1) : LzW'(near_leading - 1'b1);
+  // Stop at the minimum exponent so that subnormal results stay exact. The exponent after a
+  // full shift (exp + 1 - leading zeros) is taken straight from the count, and its sign picks
+  // the stop, so that the count feeds one subtraction on its way to the exponent register.
+  logic [ExpW+1:0] near_exp;
+  logic            near_stop;
+  logic [ExpW+1:0] stop_exp;
 
-  // A far sum keeps its leading one in the top three places unless both operands are
-  // subnormal, and then the exponent is already the minimum.
-  assign far_shift = !sum[SumW-2] && (s2_exp != ExpW'(1));
+  assign near_exp   = {2'b00, s2_exp} + 1'b1 - (ExpW + 2)'(near_leading);
+  assign near_stop  = near_exp[ExpW+1] || (near_exp == '0) || (near_leading == '0);
+  assign near_shift = near_stop ? LzW'(s2_exp - 1'b1) : LzW'(near_leading - 1'b1);
+  assign stop_exp   = {2'b00, s2_exp} - (ExpW + 2)'(LzW'(s2_exp - 1'b1));
+
+  // A far sum keeps its leading one in the top two places, and only a far difference can drop
+  // it by one place. That difference has exponents at least two apart, so the greater operand
+  // is normal and the lesser is below half of it, and the place is lost exactly when the lesser
+  // exceeds the greater below its leading one. The compare stands in for the sum's top bit,
+  // which would wait for the whole carry chain. After a carry out the shift is not used.
+  assign far_shift  = s2_subtract && ({1'b0, s2_greater[ExtW-2:0]} < s2_lesser);
   assign left_shift = s2_near ? near_shift : LzW'(far_shift);
 
   // Prepare the exponent of each normalization, so that the last stage only selects
@@ -165,7 +176,7 @@ module cur_fp_add (
 
   assign exp_up   = {2'b00, s2_exp} + 1'b1;
   assign exp_less = {2'b00, s2_exp} - 1'b1;
-  assign exp_kept = s2_near ? ({2'b00, s2_exp} - (ExpW + 2)'(near_shift)) : {2'b00, s2_exp};
+  assign exp_kept = !s2_near ? {2'b00, s2_exp} : (near_stop ? stop_exp : near_exp);
   assign exp_down = (far_shift && !s2_near) ? exp_less : exp_kept;
 
   logic            s3_special;
