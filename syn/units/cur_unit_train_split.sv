@@ -1,0 +1,76 @@
+// Split unit of the reduced training build
+
+module cur_unit_train_split (
+    input logic clk_i,
+    input logic rst_ni,
+    input cur_pkg::job_t [cur_pkg::CfgTrainingReduced.jobs-1:0] job_table_i,
+    input logic [cur_pkg::CfgTrainingReduced.jobs-1:0] abort_i,
+    input logic bag_valid_i,
+    output logic bag_ready_o,
+    input cur_pkg::bag_t bag_i,
+    output logic fetch_valid_o,
+    input logic fetch_ready_i,
+    output cur_pkg::fetch_t fetch_o,
+    input logic ready_valid_i,
+    output logic ready_ready_o,
+    input logic [cur_pkg::WinW-1:0] ready_win_i,
+    output logic grant_valid_o,
+    input logic grant_ready_i,
+    output cur_pkg::grant_t grant_o,
+    output logic adm_valid_o,
+    input logic adm_ready_i,
+    output cur_pkg::adm_t adm_o,
+    output logic skip_valid_o,
+    input logic skip_ready_i,
+    output logic [cur_pkg::WinW-1:0] skip_win_o,
+    input logic win_free_i,
+    input logic [15:0] blocks_freed_i,
+    input logic [cur_pkg::CfgTrainingReduced.reducers-1:0] slot_free_valid_i,
+    input cur_pkg::slot_free_t [cur_pkg::CfgTrainingReduced.reducers-1:0] slot_free_i,
+    input logic [cur_pkg::CfgTrainingReduced.reducers-1:0] line_done_i,
+    input logic [cur_pkg::CfgTrainingReduced.ports-1:0] stop_valid_i,
+    input cur_pkg::stop_t [cur_pkg::CfgTrainingReduced.ports-1:0] stop_i,
+    input logic [cur_pkg::CfgTrainingReduced.ports-1:0] issued_valid_i,
+    input logic [cur_pkg::CfgTrainingReduced.ports-1:0][cur_pkg::RedW-1:0] issued_reducer_i,
+    input logic [cur_pkg::CfgTrainingReduced.ports-1:0][cur_pkg::SlotW-1:0] issued_slot_i
+);
+
+  cur_split #(
+      .Cfg(cur_pkg::CfgTrainingReduced)
+  ) u_split (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .job_table_i      (job_table_i),
+      .abort_i          (abort_i),
+      .bag_valid_i      (bag_valid_i),
+      .bag_ready_o      (bag_ready_o),
+      .bag_i            (bag_i),
+      .fetch_valid_o    (fetch_valid_o),
+      .fetch_ready_i    (fetch_ready_i),
+      .fetch_o          (fetch_o),
+      .ready_valid_i    (ready_valid_i),
+      .ready_ready_o    (ready_ready_o),
+      .ready_win_i      (ready_win_i),
+      .grant_valid_o    (grant_valid_o),
+      .grant_ready_i    (grant_ready_i),
+      .grant_o          (grant_o),
+      .adm_valid_o      (adm_valid_o),
+      .adm_ready_i      (adm_ready_i),
+      .adm_o            (adm_o),
+      .skip_valid_o     (skip_valid_o),
+      .skip_ready_i     (skip_ready_i),
+      .skip_win_o       (skip_win_o),
+      .win_free_i       (win_free_i),
+      .blocks_freed_i   (blocks_freed_i),
+      .slot_free_valid_i(slot_free_valid_i),
+      .slot_free_i      (slot_free_i),
+      .line_done_i      (line_done_i),
+      .stop_valid_i     (stop_valid_i),
+      .stop_i           (stop_i),
+      .issued_valid_i   (issued_valid_i),
+      .issued_reducer_i (issued_reducer_i),
+      .issued_slot_i    (issued_slot_i)
+  );
+
+endmodule
+
