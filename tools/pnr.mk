@@ -2,8 +2,9 @@
 
 PNR_BUILD   ?= reduced
 PNR_UNIT    ?= rob
-PNR_TOP     ?= $(if $(filter train_%,$(PNR_BUILD)),cur_unit_train_,cur_unit_)$(PNR_UNIT)
+PNR_TOP     ?= cur_unit_$(PNR_UNIT)
 PNR_SOURCES ?= syn/units/$(PNR_TOP).sv
+PNR_F       ?= $(if $(filter cur_unit_train_%,$(PNR_TOP)),$(TRAIN_F),$(RTL_F))
 PNR_OUT     ?= $(BUILD)/pnr/$(PNR_TOP)
 PNR_CONFIG  ?= syn/pnr/config.mk
 PNR_TARGET  ?= finish
@@ -25,7 +26,7 @@ PNR_FLOW_VARS   = DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(P
 # Synthesis with the inner stages kept for the equivalence checker
 PNR_SYNTH_RUN = rm -rf $(PNR_SYNTH_OUT) && mkdir -p $(PNR_SYNTH_OUT) && \
   { SYNTH_THREADS=$(PNR_THREADS) SYNTH_STAGES=$(PNR_SYNTH_OUT)/stages SYNTH_LATE_DERATE=$(PNR_SYNTH_DERATE) \
-    $(SYNTH) tools/synth.tcl $(PNR_TOP) $(call build_f,$(PNR_BUILD)) $(PNR_SYNTH_OUT) $(PNR_SOURCES) 2>&1; \
+    $(SYNTH) tools/synth.tcl $(PNR_TOP) $(PNR_F) $(PNR_SYNTH_OUT) $(PNR_SOURCES) 2>&1; \
     echo $$? > $(PNR_SYNTH_OUT)/status; } > $(PNR_SYNTH_OUT)/synth.log && \
   grep 'FLOW-04[0246]' $(PNR_SYNTH_OUT)/synth.log; \
   test "$$(cat $(PNR_SYNTH_OUT)/status)" = 0
@@ -50,8 +51,7 @@ PNR_EQ_ARGS  = SIGNOFF_TOP=$(PNR_TOP) SIGNOFF_STAGE=routed SIGNOFF_OUT=$(PNR_SIG
                SIGNOFF_HINTS=$(abspath $(PNR_SYNTH_OUT))/stages
 
 # One row per unit of the build, and the build's own synthesis beside their sum
-pnr_unit_top = $(if $(filter train_%,$(PNR_BUILD)),cur_unit_train_,cur_unit_)$(1)
 PNR_REPORT_RUN = python3 syn/pnr/report.py --build $(PNR_BUILD) \
   --synth $(BUILD)/syn/cur_build_$(PNR_BUILD)/summary.txt \
-  $(foreach unit,$(PNR_UNITS),$(unit) $(BUILD)/pnr/$(call pnr_unit_top,$(unit)) \
-    $(BUILD)/signoff/$(call pnr_unit_top,$(unit))/routed)
+  $(foreach unit,$(PNR_UNITS),$(unit) $(BUILD)/pnr/cur_unit_$(unit) \
+    $(BUILD)/signoff/cur_unit_$(unit)/routed)
