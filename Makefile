@@ -110,11 +110,13 @@ model:
 synth:
 	$(SYNTH_RUN)
 
-# Units of each build that are laid out one at a time, each from its wrapper in syn/units
-PNR_UNITS_reduced       := glue regs idx split gather rob unpack reduce merge post out_stream
-PNR_UNITS_train_reduced := glue regs idx split gather rob unpack reduce merge post out_axi \
-                           update_ctl_front update_ctl_read update_ctl_write update_ctl_adagrad \
-                           update_grad update_row update_rate update_sum update_align update_hazard
+# Units of each build that are laid out one at a time, each from syn/units/cur_unit_<unit>.sv.
+# The training build shares the inference build's netlists of the units that do not read the
+# training flag of the configuration.
+PNR_UNITS_reduced       := glue regs idx split gather rob cache unpack reduce merge post out_stream
+PNR_UNITS_train_reduced := glue split gather rob unpack reduce merge post train_regs train_idx \
+                           train_out_axi train_update_front train_update_adagrad train_update_grad \
+                           train_update_sum train_update_row train_update_read train_update_write
 PNR_UNITS ?= $(PNR_UNITS_$(PNR_BUILD))
 
 # Layout of every unit of one build at the stated clock, outside CI; a failed unit stops none

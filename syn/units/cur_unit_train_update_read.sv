@@ -1,0 +1,68 @@
+// Read control of the update unit of the reduced training build
+
+module cur_unit_train_update_read (
+    input  logic                                                  clk_i,
+    input  logic                                                  rst_ni,
+    input  logic                                                  halt_i,
+    input  logic                  [            cur_pkg::JobW-1:0] job_i,
+    input  logic                                                  bf16_i,
+    input  logic                  [            cur_pkg::DimW-1:0] dim_i,
+    input  logic                                                  grad_valid_i,
+    output logic                                                  grad_ready_o,
+    input  cur_pkg::rd_t                                          grad_i,
+    input  logic                                                  row_valid_i,
+    output logic                                                  row_pop_o,
+    input  logic                                                  row_drop_i,
+    input  logic                  [            cur_pkg::HazW-1:0] row_entry_i,
+    input  logic                  [           cur_pkg::AddrW-1:0] row_addr_i,
+    input  logic                  [cur_update_pkg::GradSlotW-1:0] row_slot_i,
+    input  logic                  [             cur_pkg::FpW-1:0] row_scale_i,
+    input  logic                  [             cur_pkg::FpW-1:0] row_rate_i,
+    input  logic                                                  state_valid_i,
+    output logic                                                  state_pop_o,
+    output logic                                                  state_fire_o,
+    input  logic                  [            cur_pkg::HazW-1:0] state_entry_i,
+    input  logic                  [           cur_pkg::AddrW-1:0] state_addr_i,
+    output logic                                                  ctx_valid_o,
+    input  logic                                                  ctx_ready_i,
+    output cur_update_pkg::rctx_t                                 ctx_o,
+    output logic                                                  rd_valid_o,
+    input  logic                                                  rd_ready_i,
+    output cur_pkg::rd_t                                          rd_o,
+    output logic                                                  piece_o
+);
+
+  cur_update_ctl_read u_update_ctl_read (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .halt_i       (halt_i),
+      .job_i        (job_i),
+      .bf16_i       (bf16_i),
+      .dim_i        (dim_i),
+      .grad_valid_i (grad_valid_i),
+      .grad_ready_o (grad_ready_o),
+      .grad_i       (grad_i),
+      .row_valid_i  (row_valid_i),
+      .row_pop_o    (row_pop_o),
+      .row_drop_i   (row_drop_i),
+      .row_entry_i  (row_entry_i),
+      .row_addr_i   (row_addr_i),
+      .row_slot_i   (row_slot_i),
+      .row_scale_i  (row_scale_i),
+      .row_rate_i   (row_rate_i),
+      .state_valid_i(state_valid_i),
+      .state_pop_o  (state_pop_o),
+      .state_fire_o (state_fire_o),
+      .state_entry_i(state_entry_i),
+      .state_addr_i (state_addr_i),
+      .ctx_valid_o  (ctx_valid_o),
+      .ctx_ready_i  (ctx_ready_i),
+      .ctx_o        (ctx_o),
+      .rd_valid_o   (rd_valid_o),
+      .rd_ready_i   (rd_ready_i),
+      .rd_o         (rd_o),
+      .piece_o      (piece_o)
+  );
+
+endmodule
+
