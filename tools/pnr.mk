@@ -21,7 +21,12 @@ PNR_NETLIST     = $(abspath $(PNR_SYNTH_OUT))/$(PNR_TOP).v
 PNR_RESULTS     = $(abspath $(PNR_OUT))/results/asap7/$(PNR_TOP)/base
 PNR_FLOW_VARS   = DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(PNR_OUT)) \
                   DESIGN_NAME=$(PNR_TOP) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
-                  OPENROAD_EXE=$(shell command -v $(PNR_EXE)) NUM_CORES=$(PNR_THREADS)
+                  OPENROAD_EXE=$(shell command -v $(PNR_EXE)) NUM_CORES=$(PNR_THREADS) \
+                  DETAILED_ROUTE_ARGS='$(PNR_ROUTE_ARGS)'
+
+# Let the router move tracks to the RAM macros' M4 pins, where the split unit's register
+# files kept spacing faults at their pin edges that laypnr gave up on after five rounds
+PNR_ROUTE_ARGS ?= -droute_end_iter 64 -verbose 1 -drc_report_iter_step 5 -spread_off_track
 
 # Synthesis with the inner stages kept for the equivalence checker
 PNR_SYNTH_RUN = rm -rf $(PNR_SYNTH_OUT) && mkdir -p $(PNR_SYNTH_OUT) && \
