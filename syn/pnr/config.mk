@@ -33,11 +33,20 @@ export PLACE_DENSITY     = 0.55
 # Give a unit whose cells need less room than its pins a fixed die. The job table alone takes
 # about 4,400 pins, and at two M4 or M5 tracks a pin they need about 160 um of each edge.
 PNR_WIDE_UNITS = cur_unit_glue cur_unit_regs cur_unit_split cur_unit_gather cur_unit_post \
-                 cur_unit_out_stream cur_unit_train_regs cur_unit_train_out_axi
+                 cur_unit_reduce cur_unit_out_stream cur_unit_train_regs cur_unit_train_out_axi \
+                 cur_unit_train_update_front cur_unit_train_update_read cur_unit_train_update_write
 ifneq ($(filter $(DESIGN_NAME),$(PNR_WIDE_UNITS)),)
 export CORE_UTILIZATION =
 export DIE_AREA  = 0 0 170 170
 export CORE_AREA = 2 2 168 168
+endif
+
+# Give a unit of many small RAM macros room for every macro with its halo. At 50% the index
+# unit's 97 register files, each 10 um clear of the next, did not fit, and the router stopped
+# at 11,018 violations, 7,052 of them M4 spacing.
+PNR_MACRO_UNITS = cur_unit_idx cur_unit_train_idx
+ifneq ($(filter $(DESIGN_NAME),$(PNR_MACRO_UNITS)),)
+export CORE_UTILIZATION = 20
 endif
 
 # Time data pins only until placement has buffered the resets
