@@ -24,8 +24,7 @@ PNR_FLOW_VARS   = DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(P
                   OPENROAD_EXE=$(shell command -v $(PNR_EXE)) NUM_CORES=$(PNR_THREADS) \
                   DETAILED_ROUTE_ARGS='$(PNR_ROUTE_ARGS)'
 
-# Let the router move tracks to the RAM macros' M4 pins, where the split unit's register
-# files kept spacing faults at their pin edges that laypnr gave up on after five rounds
+# Let the router move tracks to the RAM macros' M4 pins, which can lie between tracks
 PNR_ROUTE_ARGS ?= -droute_end_iter 64 -verbose 1 -drc_report_iter_step 5 -spread_off_track
 
 # Synthesis with the inner stages kept for the equivalence checker
