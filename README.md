@@ -86,7 +86,7 @@ make mutants  # the one-line RTL faults of dv/mutants/mutants.tsv, each on a cop
 make planted  # deliberate test bugs of dv/mutants/planted.tsv, each on a copy (outside CI)
 make synth    # synthesis of the default build at the stated clock (outside CI)
 make signoff  # equivalence and gate-level run of one netlist (outside CI)
-make pnr      # synthesis and layout of the reduced build at both corners (outside CI)
+make pnr      # synthesis, layout and equivalence of each unit of the reduced build (outside CI)
 make deep-bag # one bag of 2^24 indices through the merge unit testbench (outside CI)
 make deep-bag-top # one bag of 2^24 indices at C = 4,096 through the smallest build (outside CI)
 make model    # Murphi ordering models (outside CI)
@@ -155,17 +155,34 @@ test or make target that measured it.
 
 `make synth` synthesizes one shipped build at the ASAP7 slow corner and times it against the
 synthesis tool's estimate of the layout (wires, clock tree and port buffers). It passes only
-where that estimate meets the clock. No synthesis warning is reported on these four builds.
+where that estimate meets the clock. "This tree" is the tree of this README.
 
-| Build | Cells | Registers | Clock of 1,739 ps (575 MHz) | Command |
-|---|---|---|---|---|
-| Default inference | 2,312,316 | 388,390 | met with 30 ps to spare | `make synth` |
-| Default training | 2,879,159 | 521,010 | met with 28 ps to spare | `make synth SYNTH_TOP=cur_build_train_default` |
-| Reduced inference | 519,375 | 105,569 | missed by 12 ps | `make synth SYNTH_TOP=cur_build_reduced` |
-| Reduced training | 1,141,542 | 237,565 | met with 14 ps to spare | `make synth SYNTH_TOP=cur_build_train_reduced` |
+| Build | Tree | Cells | Registers | Clock of 1,739 ps (575 MHz) | Command |
+|---|---|---|---|---|---|
+| Default inference | this tree | 2,257,460 | 388,662 | missed by 5 ps | `make synth` |
+| Default training | earlier tree, before the FP adder change | 2,879,159 | 521,010 | met with 28 ps to spare | `make synth SYNTH_TOP=cur_build_train_default` |
+| Reduced inference | this tree | 518,933 | 105,609 | met with 6 ps to spare | `make synth SYNTH_TOP=cur_build_reduced` |
+| Reduced training | this tree | 1,138,195 | 237,628 | met with 43 ps to spare | `make synth SYNTH_TOP=cur_build_train_reduced` |
 
-The reduced inference build's latest path runs through the exponent stage of an FP adder in
-the unpack unit's dequantization (`u_unpack.g_lane[1].u_bias`).
+On an earlier tree the reduced inference build missed the clock by 12 ps, in the exponent stage
+of an FP adder of the unpack unit's dequantization (`u_unpack.g_lane[1].u_bias`). The adder now
+takes its far-path normalizing shift from a compare of the two aligned operands instead of the
+top bit of their difference, and the near-path exponent from one subtraction of the leading
+zero count, so the count and the carry chain no longer feed the exponent register in series.
+Its results are unchanged. The reduce unit tests pass, and so do the top-level tests
+`fmt_rows`, `fmt_outputs`, `gls_forward` and `sum_random_a` on the reduced build, run with the
+new adder on the tree before the package moved to version 1.1 (see the known issues). Two
+million random operand pairs, weighted to subnormal, infinite and near-cancelling cases, gave
+the same sums from the old and the new adder. The unpack unit alone, synthesized for layout
+under the 5% derate, meets the clock with 26 ps to spare, and after layout it has 169.5 ps of
+setup slack at WC. The
+latest path of the reduced inference build now runs through the gather unit's address stage.
+The default inference build now misses the clock by 5 ps on the estimate, in the gather unit's
+address stage (`u_gather.s5_base_q` to `s6_addr_q` of port 1), where it met with 30 ps to spare
+on an earlier tree. The same unit laid out alone has 216 ps of setup slack at WC. The default
+training build was not synthesized again on this tree, because its run would not have ended in
+the time left, and its row gives the earlier tree's figure. No synthesis warning is reported on
+the three builds run on this tree. The hot-row cache is not instantiated in these builds yet.
 
 ### Backward rate
 
@@ -201,80 +218,162 @@ which falls outside the measured window. The figures are from `make test`.
 
 ## Layout
 
-`make pnr` lays out one shipped build on ASAP7. It synthesizes the build, keeps the inner
-stages of synthesis beside the netlist for the equivalence check, and then runs the stock
-OpenROAD flow scripts with the team's router in place of OpenROAD. The tools, and the make
-variables that choose the build, the output folder and a lock for shared machines, are
-described in `tools/README.rst`. The layout reads one configuration, `syn/pnr/config.mk`, and
-the constraints of synthesis, `syn/constraints.sdc`, and both keep to OpenROAD's own commands
-and variables.
+`make pnr` lays out every unit of the reduced inference build on ASAP7, one unit at a time, and
+`make pnr PNR_BUILD=train_reduced` does the same for the reduced training build. Each unit is
+synthesized alone from the same sources as its build, placed and routed by the stock OpenROAD
+flow scripts with the team's router in place of OpenROAD, and its routed netlist is then proved
+equal to its RTL. A unit that fails does not stop the others, and the run ends with the report.
+The tools, and the make variables that choose the unit and the output folder, are described in
+`tools/README.rst`. The layout reads one configuration, `syn/pnr/config.mk`, and the
+constraints of synthesis, `syn/constraints.sdc`, and both keep to OpenROAD's own commands and
+variables.
 
 ```
-make pnr                              # reduced inference build
-make pnr PNR_BUILD=train_reduced      # reduced training build
-make pnr-report                       # the table below, from the last run
+make pnr                              # every unit of the reduced inference build
+make pnr PNR_BUILD=train_reduced      # every unit of the reduced training build
+make pnr-unit PNR_UNIT=rob            # one unit: synthesis, layout and equivalence
+make pnr-report                       # the table of every unit of PNR_BUILD, from the last runs
 ```
+
+Every unit takes the configuration struct as a parameter, and most also take their interface
+types, so each unit is synthesized from a small wrapper in `syn/units/` that sets them as the
+build does. `cur_unit_<unit>.sv` holds a unit of the reduced build (`CfgReduced`) and
+`cur_unit_train_<unit>.sv` one of the reduced training build (`CfgTrainingReduced`). The
+wrappers add no logic.
+
+| Unit | RTL | In the build |
+|---|---|---|
+| `glue` | `cur_rst_sync` and one `cur_row_arb` per reducer | once |
+| `regs`, `train_regs` | `cur_regs` | once |
+| `idx`, `train_idx` | `cur_idx`, with the backward index stream in training | once |
+| `split` | `cur_split` | once |
+| `gather` | `cur_gather`, port 0 | once per port (1) |
+| `rob` | `cur_rob`, port 0 | once per port (1) |
+| `cache` | `cur_cache`, port 0, 256 lines | not yet in the build |
+| `unpack` | `cur_unpack` | once per reducer (2) |
+| `reduce` | `cur_reduce` | once per reducer (2) |
+| `merge` | `cur_merge` | once |
+| `post` | `cur_post` | once |
+| `out_stream` | `cur_out_stream` | once, inference |
+| `train_out_axi` | `cur_out_axi` | once, training |
+| `train_update_*` | the parts of `cur_update` | once, training |
+
+The only logic of the inference tops outside these units is the reset synchronizer and the row
+arbiters, which the `glue` unit holds, and the rest is wiring. The training core adds two
+multiplexers, which merge the update unit's reads into port 0 and its completions into those of
+the forward path. They are not laid out apart (see the known issues).
+
+The training build shares the units `glue`, `split`, `gather`, `rob`, `unpack`, `reduce`,
+`merge` and `post` with the inference build, because these modules do not read the training
+flag of the configuration. Their netlists, synthesized from training wrappers, were the same
+gate for gate as those of the inference wrappers. The update unit has 537,981 cells after
+synthesis (`make pnr-synth PNR_UNIT=train_update`), past the 150,000 at which a unit is laid
+out in parts, so `make pnr PNR_BUILD=train_reduced` lays out its parts: the front end
+(`cur_update_ctl_front`), the Adagrad control, the gradient loader, the ordered sum of squares,
+the row path, and the read and write control.
 
 The clock is 1,739 ps (575 MHz) and is timed at two corners, WC (slow cells, 0.63 V, 100 C)
-and BC (fast cells, 0.77 V, 25 C). Every input has a maximum delay of 20% and a minimum of 5%
-of the period, and every output a maximum of 20% and a minimum of 0%. The one timing
-exception is the false path from `rst_ni`, whose release passes through the reset
-synchronizer. The reset nets are not buffered until placement, so the stages before it time
-data pins only, and recovery and removal checks count from the placement repair on
-(`syn/pnr/data_pins.tcl`). Synthesis for layout runs under a 5% late derate, as room for what
-layout loses against the estimate of synthesis. The layout is timed without it.
+and BC (fast cells, 0.77 V, 25 C). Every input of a unit has a maximum delay of 20% and a
+minimum of 5% of the period, and every output a maximum of 20% and a minimum of 0%. This is
+stricter than what a unit sees inside its build, where most of its ports face registers of the
+next unit. The one timing exception is the false path from `rst_ni`, whose release passes
+through the reset synchronizer. The reset nets are not buffered until placement, so the stages
+before it time data pins only, and recovery and removal checks count from the placement repair
+on (`syn/pnr/data_pins.tcl`). Synthesis for layout runs under a 5% late derate, as room for
+what layout loses against the estimate of synthesis. The layout itself is timed without it.
 
 Every array over 4,096 bits is a macro behind the RAM wrappers. The reduced inference build
 holds 20 `fakeram7_256x256`, 125 `fakeregfile_128x64` and 9 `fakeregfile_32x46`.
 
-A build passes when every net is routed, the router reports no DRC violation, no setup or hold
-slack is negative at WC or BC, and the routed netlist is proved equal to its RTL. `make
-pnr-report` prints the figures below from the flow's reports and fails on a missing report or
-section, an unparsed line or a failed criterion. It reads the equivalence result from
-`build/signoff/cur_build_<build>/routed/equivalence.txt`, which the sign-off run writes.
+### Floorplan
 
-A run leaves its files in `build/pnr/cur_build_<build>/`, outside the repository. No pictures
-of the layout are drawn or kept.
+The RAM macros carry their pins and power rails on M4, and their obstruction covers M1 to M4.
+With the 2 um macro halo of earlier runs, the router left thousands of M4 spacing faults beside
+the macros. The floorplan now keeps these settings of `syn/pnr/config.mk`:
+
+| Setting | Value | Reason |
+|---|---|---|
+| `MACRO_PLACE_HALO` | 10 10 | room around each macro for the wires into its pins on M4 |
+| `CORE_UTILIZATION` | 50, and 20 for the index unit | the index unit's 97 register files and their halos need the room |
+| `DIE_AREA`, `CORE_AREA` | 170 x 170 um die for the units whose pins outgrow their cells | a unit alone carries the whole job table on its ports, about 4,400 pins, which need about 160 um of each edge at two tracks a pin |
+| `PLACE_DENSITY` | 0.55 | |
+
+The units on a fixed die are `glue`, `regs`, `split`, `gather`, `post`, `out_stream`,
+`train_regs`, `train_out_axi` and the update unit's front end, read and write control. Inside the
+build the job table is an internal bus, so these dies are larger than the units need.
+
+### Results
+
+Every figure below is from `make pnr-report` on this tree, after the layout and proof of each
+unit under `make pnr-unit` (or its steps `make pnr-layout` and `make pnr-eq`). Slack is the
+worst of the unit, in ps, with the total of negative slack beside it, and utilization is the
+share of the core that cells and macros take. Units marked with an asterisk were routed before
+the router was let move its tracks to pins (see `tools/README.rst`), with everything else as
+now.
+
+| Unit | Cells | Flops | Macros | Utilization | WC setup WNS / TNS (ps) | WC hold WNS / TNS (ps) | BC setup WNS / TNS (ps) | BC hold WNS / TNS (ps) | Unrouted nets | Router DRC violations | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `glue` | 11 | 2 | 0 | 0.0% | +1022.8 / 0 | +68.1 / 0 | +1022.8 / 0 | +31.5 / 0 | 0 | 0 | pass, 3 s |
+| `regs`* | 24,548 | 4,108 | 0 | 11.1% | +402.8 / 0 | +83.0 / 0 | +756.1 / 0 | +38.6 / 0 | 0 | 0 | pass, 83 s |
+| `gather`* | 25,554 | 5,374 | 0 | 13.1% | +216.2 / 0 | +54.0 / 0 | +865.1 / 0 | +22.6 / 0 | 0 | 0 | pass, 110 s |
+| `rob`* | 58,408 | 11,369 | 8 | 53.6% | +240.0 / 0 | +60.3 / 0 | +811.5 / 0 | +18.1 / 0 | 0 | 0 | pass, 300 s |
+| `unpack`* | 101,025 | 12,641 | 0 | 53.4% | +169.5 / 0 | +63.4 / 0 | +912.5 / 0 | +24.3 / 0 | 0 | 0 | pass, 561 s |
+| `post` | 47,400 | 5,859 | 9 | 25.5% | +175.7 / 0 | +37.1 / 0 | +784.4 / 0 | +21.3 / 0 | 0 | 0 | pass, 212 s |
+| `out_stream`* | 5,715 | 722 | 0 | 2.2% | +907.5 / 0 | +48.4 / 0 | +979.6 / 0 | +41.5 / 0 | 0 | 0 | pass, 9 s |
+
+The report also sets the sum of the cells of the units laid out, 262,661 after layout, beside
+the 518,933 cells of the whole reduced inference build after synthesis (`make synth
+SYNTH_TOP=cur_build_reduced`). The build holds two unpack units and two reducers where the
+table lists one of each, and layout adds buffers and the clock tree. The row arbiters of a
+build with one port have a single input each and are only wiring, so the `glue` unit holds
+little more than the reset synchronizer's two flops.
+
+These units did not pass, and their best figures are given instead. A flow stops before its
+final reports where the router leaves shorts, so the timing of these units is that after global
+routing, from the flow's logs.
+
+| Unit | Attempt and settings | Router DRC violations | Setup and hold after global routing (ps) |
+|---|---|---|---|
+| `split` | 1: halo 10 um, 170 um die, place density 0.55 | 280 after five rounds that no longer reduced the count, all on M4 and V4 at the pin edge of one register file | WC setup +186.1, hold +13.5 |
+| `split` | 2: as 1, place density 0.35 | 130 after five rounds, 114 on M4, at the pin edge of one register file | WC setup +152.2, hold +24.7 |
+| `idx` | 1: halo 10 um, 50% utilization | 11,018 after two iterations (7,052 M4 spacing), then stopped | WC setup -17.6 (TNS -18.4, 2 endpoints at the output `ready_valid_o`), hold met |
+| `idx` | 2: halo 10 um, 20% utilization | 21,223 after the first iteration (6,898 M4 spacing), then stopped | WC setup -102.0 (TNS -793.9, 9 endpoints at `ready_valid_o`), hold met |
+| `reduce` | 1: 50% utilization | not routed: its 4,823 pins did not fit on the die's edge | none |
+| `reduce` | 2: 170 um die, tracks moved to pins | 334 after five rounds, 302 on M4, at the register files' pin edges | WC setup +102.6, hold +24.5 |
+
+The units of the reduced training build that it does not share with the inference build were
+not reached and have not been laid out. Their wrappers synthesize (`make pnr-synth
+PNR_UNIT=<unit>`), with these figures under the 5% derate:
+
+| Unit | Cells after synthesis | Estimate against 1,739 ps |
+|---|---|---|
+| `train_regs` | 21,486 | met, 62 ps to spare |
+| `train_idx` | 148,164 | met, 16 ps to spare |
+| `train_out_axi` | 41,939 | met, 49 ps to spare |
+| `train_update_front` | 45,076 | met, 0 ps to spare |
+| `train_update_adagrad` | 99,501 | missed by 18 ps |
+| `train_update_grad` | 29,687 | met, 2 ps to spare |
+| `train_update_sum` | 52,761 | met, 35 ps to spare |
+| `train_update_row` | 186,383 | missed by 71 ps |
+| `train_update_read` | 1,025 | met, 20 ps to spare |
+| `train_update_write` | 1,625 | met, 33 ps to spare |
+
+The register files (`fakeregfile_128x64`) of the split unit, the reducer and the index unit
+kept spacing faults at their pin edges, where each M4 pin ends 24 nm from the macro's own M4
+power rails. The same register files routed clean in the reorder buffer, and the post unit's
+`fakeregfile_32x46`, whose rails start 48 nm further in, routed clean on the same 170 um die.
+No setting tried here cured the three units, and none of them was laid out a third time.
+
+
+A run leaves its files in `build/pnr/cur_unit_<unit>/` and its proof in
+`build/signoff/cur_unit_<unit>/routed/`, outside the repository. No pictures of the layout are
+drawn or kept.
 
 | File | Contents |
 |---|---|
-| `synth/cur_build_<build>.v`, `synth/stages/` | synthesized netlist and the inner stages of synthesis |
-| `cur_build_<build>_routed.v`, `cur_build_<build>_routed.def` | routed netlist without fill and tap cells, and routed layout |
+| `synth/cur_unit_<unit>.v`, `synth/stages/` | synthesized netlist and the inner stages of synthesis |
+| `cur_unit_<unit>_routed.v`, `cur_unit_<unit>_routed.def` | routed netlist without fill and tap cells, and routed layout |
 | `flow.log`, `logs/`, `reports/`, `results/` | the flow's log, logs of each stage, reports and databases |
-
-The reduced inference build was laid out from an earlier tree, before the in-range reads of the
-post unit and the stream port and the reset of TLAST. It has about 525,000 cells after
-synthesis, past the 40,000 at which a build may be laid out in parts, and it is laid out whole
-from one configuration. The flow took 35 minutes up to global routing. Its detailed routing did
-not close (see the known issues), so the row below gives slack after global routing, with wires
-estimated from the placement and the clock tree propagated, and not at the end of the flow. The
-slack figures come from `syn/pnr/summary.tcl`, run by hand on the database that `make pnr` wrote
-after global routing, and the violation count from the router's report of `make pnr`, resumed
-from global routing with `DETAILED_ROUTE_END_ITERATION=6`.
-
-| Build | Laid out | Cells | Core area (um2) | Macros | WC setup WNS / TNS (ps) | WC hold WNS (ps) | BC setup WNS (ps) | BC hold WNS / TNS (ps) | Unrouted nets | Router DRC violations | Equivalence |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| Reduced inference (`make pnr`) | whole | 607,548 | 334,883 | 154 | +54.5 / 0 (after global routing) | +43.1 (after global routing) | +592.6 (after global routing) | +12.8 / 0 (after global routing) | not finished | 12,115 after 6 iterations | not run |
-
-The reduced training build has about 1.14 million cells after synthesis. It has not been laid
-out whole, because at twice the inference build's size it would take well over the hour that a
-whole layout may take here. Its training units are laid out one at a time instead, from the
-same configuration and constraints, each synthesized alone with
-`make synth SYNTH_TOP=<unit> SYNTH_SOURCES= SYNTH_F=rtl/cur_sls_train.f
-SYNTH_OUT=build/pnr/<unit>/synth` and laid out with `make pnr-layout PNR_TOP=<unit>`. Every unit
-port gets the constraints' port budgets, which is stricter than the timing it sees inside the
-build. A unit alone carries the whole job table on its ports, which is not a port inside the
-build, so two units need a larger die (`CORE_UTILIZATION=20` on the make command line) to place
-their pins. These layouts were made before WLAST was reset in the write port.
-
-| Unit | Core utilization | Cells | WC setup / hold (ps) | BC setup / hold (ps) | Unrouted nets | Router DRC violations |
-|---|---|---|---|---|---|---|
-| `cur_update_sum` (ordered sum of squares) | 50% | 65,182 | +172 / +37 | +905 / +16 | 0 | 0 |
-| `cur_out_axi` (write port) | 20% | 55,137 | +91 / +48 | +780 / +12 | 0 | 0 |
-| `cur_update_ctl_front` (update front end) | 50% | not finished | met after global routing | not finished | not finished | 1,241 (82 shorts), nearly all on M4 near the die edge |
-| `cur_update_grad` (gradient loader) | 20% | not finished | met after global routing | not finished | some | 1,586 (199 shorts) |
-
-The rest of the update unit has not been laid out.
 
 ## Netlist sign-off
 
@@ -314,10 +413,12 @@ make signoff SIGNOFF_TOP=cur_build_reduced
 `make synth` fails where the estimate misses the clock (see Synthesis above), but it still
 writes the netlist that these checks read.
 
-After layout, point the checks at the routed netlist and at the stages of its synthesis:
+After layout, `make pnr` runs the equivalence check on each unit's routed netlist, with the
+inner stages of that unit's synthesis as hints (`make pnr-eq PNR_UNIT=<unit>` alone). You can
+also point the checks at any routed netlist and the stages of its synthesis:
 
 ```
-make signoff SIGNOFF_TOP=cur_build_reduced SIGNOFF_STAGE=routed \
+make signoff-eq SIGNOFF_TOP=cur_unit_rob SIGNOFF_STAGE=routed \
   SIGNOFF_NETLIST=path/to/routed.v SIGNOFF_HINTS=path/to/stages
 ```
 
@@ -329,17 +430,24 @@ check timing (no delays are annotated), and it covers only what its two tests ex
 
 ### Sign-off results
 
+The proofs of the routed units are in the layout table under Layout. Every unit that reached a
+routed netlist was proved equal to its RTL, each in less than ten minutes, so no unit had to be
+proved by its parts and no open tool stood in for the checker.
+
 | Netlist | Check | Result | Command |
 |---|---|---|---|
-| `cur_build_reduced`, synthesized (515,432 cells) | gate-level run, `gls_forward` | pass, 3,326 cycles in 80 s, no X on the 3,317 cycles after reset | `make signoff SIGNOFF_TOP=cur_build_reduced` |
-| `cur_build_reduced`, synthesized | equivalence | not proved: no answer after 2,901 s, then stopped | `make signoff SIGNOFF_TOP=cur_build_reduced` |
-| `cur_build_reduced`, synthesized | equivalence, memory budget of 9 GB, no reset named | no answer after 1,163 s (exit 2) | `make signoff-eq SIGNOFF_TOP=cur_build_reduced EQ_BUDGET=1200 EQ_MEMORY=9` |
-| `cur_build_reduced`, synthesized | equivalence, memory budget of 9 GB, reset held for four cycles | no answer, wall budget of 540 s used up (exit 2) | `make signoff-eq SIGNOFF_TOP=cur_build_reduced EQ_BUDGET=540 EQ_MEMORY=9` |
-| `cur_build_train_reduced`, synthesized (1,131,202 cells) | gate-level run, `gls_train` | pass, 5,928 cycles in 111 s, no X on the 5,919 cycles after reset | `make signoff SIGNOFF_TOP=cur_build_train_reduced` |
-| `cur_build_train_reduced`, synthesized | equivalence | not proved: no answer after 896 s, then stopped | `make signoff SIGNOFF_TOP=cur_build_train_reduced EQ_BUDGET=2400` |
+| `cur_build_reduced`, synthesized (518,933 cells) | gate-level run, `gls_forward` | pass, 3,596 cycles in 78 s, no X on the 3,587 cycles after reset | `make signoff-gls SIGNOFF_TOP=cur_build_reduced` |
+| `cur_build_train_reduced`, synthesized (1,138,195 cells) | gate-level run, `gls_train` | pass, 6,156 cycles in 615 s, no X on the 6,147 cycles after reset | `make signoff-gls SIGNOFF_TOP=cur_build_train_reduced` |
+| `cur_build_reduced`, synthesized, earlier tree (515,432 cells) | equivalence | not proved: no answer after 2,901 s, then stopped | `make signoff SIGNOFF_TOP=cur_build_reduced` |
+| `cur_build_reduced`, synthesized, earlier tree | equivalence, memory budget of 9 GB, no reset named | no answer after 1,163 s (exit 2) | `make signoff-eq SIGNOFF_TOP=cur_build_reduced EQ_BUDGET=1200 EQ_MEMORY=9` |
+| `cur_build_reduced`, synthesized, earlier tree | equivalence, memory budget of 9 GB, reset held for four cycles | no answer, wall budget of 540 s used up (exit 2) | `make signoff-eq SIGNOFF_TOP=cur_build_reduced EQ_BUDGET=540 EQ_MEMORY=9` |
+| `cur_build_train_reduced`, synthesized, earlier tree (1,131,202 cells) | equivalence | not proved: no answer after 896 s, then stopped | `make signoff SIGNOFF_TOP=cur_build_train_reduced EQ_BUDGET=2400` |
 
-Both gate-level runs take as many cycles as the same tests on the RTL. The routed netlists have
-not been checked yet.
+The two gate-level runs are of the netlists that `make synth` wrote on this tree. This tree's
+package gives version 1.1 while the reference model still expects 1.0, so every top-level test
+fails at its first VERSION read here. The gate-level runs were therefore made in a copy of this
+tree whose model expects version 1.1, with nothing else changed. The whole-build equivalence
+checks were not run again on this tree.
 
 ## Release 1.0
 
@@ -356,32 +464,43 @@ on the release tree and the make target that measured it. The first six are one 
 | Line, branch and cover point coverage | 99.2% of lines, 98.5% of branches, 144 of 144 cover points | `make coverage` |
 | Formal proofs, bounded | 16 tasks pass, at depths of 9 to 20 cycles | `make formal` |
 | Mutants | 42 killed, 2 proved equivalent, 2 waived, 0 survived | `make mutants` |
-| Synthesis at 575 MHz, default inference and training builds | met with 30 ps and 28 ps to spare | `make synth` |
-| Layout at 575 MHz, both corners, routed netlist equal to its RTL | not passed: the reduced inference build's detailed routing does not close, and the reduced training build has not been laid out whole | `make pnr` |
-| Gate-level run from X of the synthesized reduced builds | pass, no X on any control output after reset | `make signoff` |
-| Equivalence of netlist and RTL | not proved | `make signoff` |
+| Synthesis at 575 MHz, the four builds of the Synthesis table | reduced builds met with 6 ps and 43 ps to spare, default inference missed by 5 ps, default training not run on this tree | `make synth` |
+| Layout at 575 MHz unit by unit, both corners, routed netlists equal to their RTL | not passed: the split unit, the reducer and the index unit keep router DRC violations at their register files, and the training build's own units are not laid out | `make pnr` |
+| Gate-level run from X of the synthesized reduced builds | pass, no X on any control output after reset, with the model at version 1.1 | `make signoff-gls` |
+| Equivalence of netlist and RTL | every routed unit netlist proved; the whole builds not proved | `make pnr`, `make signoff` |
 
 ## Known issues
 
 Each line is a limit of this release, with its reason. None of them is a data corruption or a
 hang.
 
-- `make pnr` does not pass. The reduced inference build's detailed routing did not close after
-  two attempts. The router left 12,115 violations at its limit of six iterations, and the flow
-  stopped on unrouted nets before its final reports. Nearly all are spacing faults to fixed
-  shapes on M4 within 3 um of the RAM macros, whose pins and blockages lie on M4, with the
-  required halo of 2 um. Without an iteration limit the router was stopped at 8 GB of memory
-  after five iterations with 10,421 violations left. The best figures, after global routing,
-  are in the layout table.
-- The reduced training build (1.14 million cells) has not been laid out whole, and of its
-  units only the sum of squares and the write port have routed clean (see Layout).
-- No netlist has been proved equal to its RTL. On the reduced builds the equivalence checker
-  gave no answer within its budget, or was stopped for want of memory on a shared machine. No
-  unit-by-unit proof and no open tool has been tried.
-- No routed netlist exists, so none has had the equivalence check or the gate-level run.
-- The reduced inference build misses the clock by 12 ps on the synthesis estimate, in an FP
-  adder of the unpack unit. After global routing the same build had 54.5 ps of setup slack at
-  WC, on an earlier tree.
+- `make pnr` does not pass. The units that miss, with their best figures, are given under
+  Layout. The index unit and the split unit kept router DRC violations at the RAM macros' pin
+  edges after two attempts each, and the flow stops before its final reports where shorts are
+  left, so their timing is known only after global routing. The index unit also
+  misses setup by 17.6 ps after global routing, at its output `ready_valid_o`, whose path the
+  unit's output budget of 20% makes longer than inside the build. That path has not been
+  shortened in the RTL.
+- The package of this tree gives version 1.1 (VERSION reads 0x00010001), while the reference
+  model and the release text above still give 1.0, so every top-level test fails at its first
+  VERSION read on this tree. The model moves to 1.1 with the cache's integration into the tops.
+- The default inference build misses the clock by 5 ps on the synthesis estimate, in the
+  gather unit's address stage (see Synthesis). The path has not been shortened yet, and the
+  default training build has not been synthesized on this tree.
+- Units of the reduced training build that are not laid out: `train_regs`, `train_idx`,
+  `train_out_axi` and every part of the update unit, because the time went to the inference
+  units and the floorplan. Their sizes after synthesis are under Layout. The update
+  unit's hazard table, its row queue and its own logic between its parts have no wrapper and are
+  not laid out, and its row path (186,383 cells after synthesis) is past the 150,000 at which a
+  unit is laid out in parts. The two multiplexers of the training core that merge the update
+  unit's reads and completions into the forward path are not laid out apart.
+- A unit alone is timed with the constraints' port budgets on every port, which is stricter
+  than inside its build, and the units on a fixed die are far larger than they need to be, so
+  unit figures are no prediction of the whole build's layout. The whole reduced builds have not
+  been laid out, and their synthesized netlists have not been proved equal to the RTL (the
+  equivalence checker gave no answer on them, see Netlist sign-off).
+- The hot-row cache (`cache`) is laid out alone from its own branch's RTL, at the reduced
+  configuration. It is not yet instantiated in any build, so no build figure includes it.
 - The formal proofs are bounded, at 9 to 20 cycles from the release of reset, because
   unbounded proofs of the merge unit and the hazard table did not converge within minutes.
   The formal proofs document gives the depth of each task under Results.
