@@ -288,19 +288,23 @@ holds 20 `fakeram7_256x256`, 125 `fakeregfile_128x64` and 9 `fakeregfile_32x46`.
 ### Floorplan
 
 The RAM macros carry their pins and power rails on M4, and their obstruction covers M1 to M4.
-With the 2 um macro halo of earlier runs, the router left thousands of M4 spacing faults beside
-the macros. The floorplan now keeps these settings of `syn/pnr/config.mk`:
+With the 2 um macro halo of earlier runs, the whole reduced inference build kept 12,115 router
+violations, nearly all M4 spacing faults within 3 um of the macros. With a 10 um halo the
+reorder buffer, which holds four `fakeram7_256x256` and four `fakeregfile_128x64`, routed clean
+at the first attempt, and a trial with a 20 um halo, 35% utilization and a place density of
+0.45 still had 277 M4 violations after six iterations and was stopped. Every unit is laid out
+with these settings of `syn/pnr/config.mk`:
 
 | Setting | Value | Reason |
 |---|---|---|
-| `MACRO_PLACE_HALO` | 10 10 | room around each macro for the wires into its pins on M4 |
-| `CORE_UTILIZATION` | 50, and 20 for the index unit | the index unit's 97 register files and their halos need the room |
+| `MACRO_PLACE_HALO` | 10 10 | room beside each macro's pin edge for the wires into its M4 pins |
 | `DIE_AREA`, `CORE_AREA` | 170 x 170 um die for the units whose pins outgrow their cells | a unit alone carries the whole job table on its ports, about 4,400 pins, which need about 160 um of each edge at two tracks a pin |
-| `PLACE_DENSITY` | 0.55 | |
+| `CORE_UTILIZATION` | 50, and 20 for the index unit | room for the index unit's 97 register files with their halos, which did not cure its faults (see Results) |
 
-The units on a fixed die are `glue`, `regs`, `split`, `gather`, `post`, `out_stream`,
-`train_regs`, `train_out_axi` and the update unit's front end, read and write control. Inside the
-build the job table is an internal bus, so these dies are larger than the units need.
+The units on a fixed die are `glue`, `regs`, `split`, `gather`, `reduce`, `post`,
+`out_stream`, `train_regs`, `train_out_axi` and the update unit's front end, read and write
+control. Inside the build the job table is an internal bus, so these dies are larger than the
+units need.
 
 ### Results
 
@@ -475,9 +479,9 @@ Each line is a limit of this release, with its reason. None of them is a data co
 hang.
 
 - `make pnr` does not pass. The units that miss, with their best figures, are given under
-  Layout. The index unit and the split unit kept router DRC violations at the RAM macros' pin
-  edges after two attempts each, and the flow stops before its final reports where shorts are
-  left, so their timing is known only after global routing. The index unit also
+  Layout. The index unit, the split unit and the reducer kept router DRC violations at the pin
+  edges of their register files after two attempts each, and the flow stops before its final
+  reports where shorts are left, so their timing is known only after global routing. The index unit also
   misses setup by 17.6 ps after global routing, at its output `ready_valid_o`, whose path the
   unit's output budget of 20% makes longer than inside the build. That path has not been
   shortened in the RTL.
@@ -499,7 +503,7 @@ hang.
   unit figures are no prediction of the whole build's layout. The whole reduced builds have not
   been laid out, and their synthesized netlists have not been proved equal to the RTL (the
   equivalence checker gave no answer on them, see Netlist sign-off).
-- The hot-row cache (`cache`) is laid out alone from its own branch's RTL, at the reduced
+- The hot-row cache (`cache`) is laid out alone, at the reduced
   configuration. It is not yet instantiated in any build, so no build figure includes it.
 - The formal proofs are bounded, at 9 to 20 cycles from the release of reset, because
   unbounded proofs of the merge unit and the hazard table did not converge within minutes.
