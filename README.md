@@ -324,10 +324,16 @@ now.
 | `unpack`* | 101,025 | 12,641 | 0 | 53.4% | +169.5 / 0 | +63.4 / 0 | +912.5 / 0 | +24.3 / 0 | 0 | 0 | pass, 561 s |
 | `post` | 47,400 | 5,859 | 9 | 25.5% | +175.7 / 0 | +37.1 / 0 | +784.4 / 0 | +21.3 / 0 | 0 | 0 | pass, 212 s |
 | `out_stream`* | 5,715 | 722 | 0 | 2.2% | +907.5 / 0 | +48.4 / 0 | +979.6 / 0 | +41.5 / 0 | 0 | 0 | pass, 9 s |
+| `train_regs` | 29,207 | 5,398 | 0 | 13.6% | +372.2 / 0 | +63.6 / 0 | +769.2 / 0 | +36.5 / 0 | 0 | 0 | pass, 25 s |
+| `train_update_sum` | 66,490 | 9,830 | 48 | 54.6% | +141.5 / 0 | +48.4 / 0 | +828.0 / 0 | +19.6 / 0 | 0 | 0 | pass, 58 s |
+| `train_update_read` | 1,542 | 192 | 0 | 0.6% | +252.5 / 0 | +46.3 / 0 | +668.4 / 0 | +40.9 / 0 | 0 | 0 | pass, 1 s |
+| `train_update_write` | 3,064 | 177 | 0 | 1.1% | +475.3 / 0 | +60.5 / 0 | +763.3 / 0 | +35.4 / 0 | 0 | 0 | pass, 1 s |
 
-The report also sets the sum of the cells of the units laid out, 262,661 after layout, beside
-the 518,933 cells of the whole reduced inference build after synthesis (`make synth
-SYNTH_TOP=cur_build_reduced`). The build holds two unpack units and two reducers where the
+The report also sets the sum of the cells of the units laid out beside the cells of the whole
+build after synthesis: 262,661 against 518,933 for the reduced inference build (`make
+pnr-report`) and 332,701 against 1,138,195 for the reduced training build (`make pnr-report
+PNR_BUILD=train_reduced`), where the units that did not pass or were not reached count nothing.
+The build holds two unpack units and two reducers where the
 table lists one of each, and layout adds buffers and the clock tree. The row arbiters of a
 build with one port have a single input each and are only wiring, so the `glue` unit holds
 little more than the reset synchronizer's two flops.
@@ -342,31 +348,31 @@ routing, from the flow's logs.
 | `split` | 2: as 1, place density 0.35 | 130 after five rounds, 114 on M4, at the pin edge of one register file | WC setup +152.2, hold +24.7 |
 | `idx` | 1: halo 10 um, 50% utilization | 11,018 after two iterations (7,052 M4 spacing), then stopped | WC setup -17.6 (TNS -18.4, 2 endpoints at the output `ready_valid_o`), hold met |
 | `idx` | 2: halo 10 um, 20% utilization | 21,223 after the first iteration (6,898 M4 spacing), then stopped | WC setup -102.0 (TNS -793.9, 9 endpoints at `ready_valid_o`), hold met |
+| `train_out_axi` | 1: 170 um die, tracks moved to pins | 405 after six rounds, 384 on M4, at its register file or its supply rails; not laid out again for want of time | WC setup +282.0, hold +17.0 |
+| `train_update_grad` | 1: 50% utilization | not routed: its pins did not fit on the die's edge | none |
+| `train_update_grad` | 2: 170 um die, tracks moved to pins | 590 after five rounds, 511 at its 16 register files or their supply rails | WC setup +272.0, hold +8.7 |
+| `merge` | 1: halo 10 um, 50% utilization, tracks moved to pins | 1,533 after five rounds, 1,497 on M4, 1,495 of them at macros or their supply rails; not laid out again for want of time | WC setup +57.6, hold +4.7 |
 | `reduce` | 1: 50% utilization | not routed: its 4,823 pins did not fit on the die's edge | none |
+| `cache` | 1: halo 10 um, 50% utilization, tracks moved to pins | 670 after four rounds, 614 on M4, at the macros' pin edges; not laid out again for want of time | WC setup +266.1, hold +4.4 |
 | `reduce` | 2: 170 um die, tracks moved to pins | 334 after five rounds, 302 on M4, at the register files' pin edges | WC setup +102.6, hold +24.5 |
 
-The units of the reduced training build that it does not share with the inference build were
-not reached and have not been laid out. Their wrappers synthesize (`make pnr-synth
-PNR_UNIT=<unit>`), with these figures under the 5% derate:
+These units of the reduced training build were not reached and have not been laid out. Their
+wrappers synthesize (`make pnr-synth PNR_UNIT=<unit>`), with these figures under the 5% derate:
 
 | Unit | Cells after synthesis | Estimate against 1,739 ps |
 |---|---|---|
-| `train_regs` | 21,486 | met, 62 ps to spare |
 | `train_idx` | 148,164 | met, 16 ps to spare |
-| `train_out_axi` | 41,939 | met, 49 ps to spare |
 | `train_update_front` | 45,076 | met, 0 ps to spare |
 | `train_update_adagrad` | 99,501 | missed by 18 ps |
-| `train_update_grad` | 29,687 | met, 2 ps to spare |
-| `train_update_sum` | 52,761 | met, 35 ps to spare |
 | `train_update_row` | 186,383 | missed by 71 ps |
-| `train_update_read` | 1,025 | met, 20 ps to spare |
-| `train_update_write` | 1,625 | met, 33 ps to spare |
 
-The register files (`fakeregfile_128x64`) of the split unit, the reducer and the index unit
-kept spacing faults at their pin edges, where each M4 pin ends 24 nm from the macro's own M4
-power rails. The same register files routed clean in the reorder buffer, and the post unit's
-`fakeregfile_32x46`, whose rails start 48 nm further in, routed clean on the same 170 um die.
-No setting tried here cured the three units, and none of them was laid out a third time.
+The RAM macros of the split unit, the reducer, the index unit, the merge unit, the cache, the
+write port and the gradient loader kept spacing faults at their pin edges, where each M4 pin of a `fakeregfile_128x64` or a
+`fakeram7_256x256` ends 24 nm from the macro's own M4 power rails. The same two macros routed
+clean in the reorder buffer, and the `fakeregfile_32x46`, whose rails start 48 nm further in,
+routed clean in the post unit (9 of them, on the same 170 um die as the split unit and the
+reducer) and in the sum of squares (48). No setting
+tried here cured these units, and none of them was laid out a third time.
 
 
 A run leaves its files in `build/pnr/cur_unit_<unit>/` and its proof in
@@ -469,7 +475,7 @@ on the release tree and the make target that measured it. The first six are one 
 | Formal proofs, bounded | 16 tasks pass, at depths of 9 to 20 cycles | `make formal` |
 | Mutants | 42 killed, 2 proved equivalent, 2 waived, 0 survived | `make mutants` |
 | Synthesis at 575 MHz, the four builds of the Synthesis table | reduced builds met with 6 ps and 43 ps to spare, default inference missed by 5 ps, default training not run on this tree | `make synth` |
-| Layout at 575 MHz unit by unit, both corners, routed netlists equal to their RTL | not passed: the split unit, the reducer and the index unit keep router DRC violations at their register files, and the training build's own units are not laid out | `make pnr` |
+| Layout at 575 MHz unit by unit, both corners, routed netlists equal to their RTL | not passed: the split unit, the reducer, the index unit, the merge unit and the cache keep router DRC violations at their RAM macros, and the training build's own units are not laid out | `make pnr` |
 | Gate-level run from X of the synthesized reduced builds | pass, no X on any control output after reset, with the model at version 1.1 | `make signoff-gls` |
 | Equivalence of netlist and RTL | every routed unit netlist proved; the whole builds not proved | `make pnr`, `make signoff` |
 
@@ -480,7 +486,8 @@ hang.
 
 - `make pnr` does not pass. The units that miss, with their best figures, are given under
   Layout. The index unit, the split unit and the reducer kept router DRC violations at the pin
-  edges of their register files after two attempts each, and the flow stops before its final
+  edges of their RAM macros after two attempts each, and the merge unit and the cache after
+  one each, and the flow stops before its final
   reports where shorts are left, so their timing is known only after global routing. The index unit also
   misses setup by 17.6 ps after global routing, at its output `ready_valid_o`, whose path the
   unit's output budget of 20% makes longer than inside the build. That path has not been
@@ -491,9 +498,10 @@ hang.
 - The default inference build misses the clock by 5 ps on the synthesis estimate, in the
   gather unit's address stage (see Synthesis). The path has not been shortened yet, and the
   default training build has not been synthesized on this tree.
-- Units of the reduced training build that are not laid out: `train_regs`, `train_idx`,
-  `train_out_axi` and every part of the update unit, because the time went to the inference
-  units and the floorplan. Their sizes after synthesis are under Layout. The update
+- Units of the reduced training build that are not laid out: `train_idx` and the update unit's
+  front end, Adagrad control and row path, because the time went to the inference units and
+  the floorplan. Their sizes after synthesis are under Layout. The write port and the gradient
+  loader kept router violations at their register files. The update
   unit's hazard table, its row queue and its own logic between its parts have no wrapper and are
   not laid out, and its row path (186,383 cells after synthesis) is past the 150,000 at which a
   unit is laid out in parts. The two multiplexers of the training core that merge the update
@@ -503,8 +511,9 @@ hang.
   unit figures are no prediction of the whole build's layout. The whole reduced builds have not
   been laid out, and their synthesized netlists have not been proved equal to the RTL (the
   equivalence checker gave no answer on them, see Netlist sign-off).
-- The hot-row cache (`cache`) is laid out alone, at the reduced
-  configuration. It is not yet instantiated in any build, so no build figure includes it.
+- The hot-row cache (`cache`), laid out alone at the reduced configuration, kept 670 router
+  violations at its macros' pin edges after one attempt, so its routed netlist has not been
+  proved. It is not yet instantiated in any build, so no build figure includes it.
 - The formal proofs are bounded, at 9 to 20 cycles from the release of reset, because
   unbounded proofs of the merge unit and the hazard table did not converge within minutes.
   The formal proofs document gives the depth of each task under Results.
