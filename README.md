@@ -346,14 +346,14 @@ routing, from the flow's logs.
 |---|---|---|---|
 | `split` | 1: halo 10 um, 170 um die, place density 0.55 | 280 after five rounds that no longer reduced the count, all on M4 and V4 at the pin edge of one register file | WC setup +186.1, hold +13.5 |
 | `split` | 2: as 1, place density 0.35 | 130 after five rounds, 114 on M4, at the pin edge of one register file | WC setup +152.2, hold +24.7 |
-| `idx` | 1: halo 10 um, 50% utilization | 11,018 after two iterations (7,052 M4 spacing), then stopped | WC setup -17.6 (TNS -18.4, 2 endpoints at the output `ready_valid_o`), hold met |
-| `idx` | 2: halo 10 um, 20% utilization | 21,223 after the first iteration (6,898 M4 spacing), then stopped | WC setup -102.0 (TNS -793.9, 9 endpoints at `ready_valid_o`), hold met |
+| `idx` | 1: halo 10 um, 50% utilization | 11,018 after two iterations (7,052 M4 spacing), then stopped | WC setup -17.6 (TNS -18.4, 2 endpoints at the output `ready_valid_o`), hold +0.6 |
+| `idx` | 2: halo 10 um, 20% utilization | 21,223 after the first iteration (6,898 M4 spacing), then stopped | WC setup -102.0 (TNS -793.9, 9 endpoints at `ready_valid_o`), hold +5.1 |
 | `train_out_axi` | 1: 170 um die, tracks moved to pins | 405 after six rounds, 384 on M4, at its register file or its supply rails; not laid out again for want of time | WC setup +282.0, hold +17.0 |
 | `train_update_grad` | 1: 50% utilization | not routed: its pins did not fit on the die's edge | none |
 | `train_update_grad` | 2: 170 um die, tracks moved to pins | 590 after five rounds, 511 at its 16 register files or their supply rails | WC setup +272.0, hold +8.7 |
 | `merge` | 1: halo 10 um, 50% utilization, tracks moved to pins | 1,533 after five rounds, 1,497 on M4, 1,495 of them at macros or their supply rails; not laid out again for want of time | WC setup +57.6, hold +4.7 |
-| `reduce` | 1: 50% utilization | not routed: its 4,823 pins did not fit on the die's edge | none |
 | `cache` | 1: halo 10 um, 50% utilization, tracks moved to pins | 670 after four rounds, 614 on M4, at the macros' pin edges; not laid out again for want of time | WC setup +266.1, hold +4.4 |
+| `reduce` | 1: 50% utilization | not routed: its 4,823 pins did not fit on the die's edge | none |
 | `reduce` | 2: 170 um die, tracks moved to pins | 334 after five rounds, 302 on M4, at the register files' pin edges | WC setup +102.6, hold +24.5 |
 
 These units of the reduced training build were not reached and have not been laid out. Their
@@ -485,10 +485,10 @@ Each line is a limit of this release, with its reason. None of them is a data co
 hang.
 
 - `make pnr` does not pass. The units that miss, with their best figures, are given under
-  Layout. The index unit, the split unit and the reducer kept router DRC violations at the pin
-  edges of their RAM macros after two attempts each, and the merge unit and the cache after
-  one each, and the flow stops before its final
-  reports where shorts are left, so their timing is known only after global routing. The index unit also
+  Layout. The index unit, the split unit, the reducer and the gradient loader kept router DRC
+  violations at the pin edges of their RAM macros after two attempts each, and the merge unit,
+  the cache and the write port after one each. The flow stops before its final reports where
+  shorts are left, so their timing is known only after global routing. The index unit also
   misses setup by 17.6 ps after global routing, at its output `ready_valid_o`, whose path the
   unit's output budget of 20% makes longer than inside the build. That path has not been
   shortened in the RTL.
