@@ -310,15 +310,16 @@ module cur_gather #(
   end
 
   // Classify the entry, add up 16x16 products
-  logic                      s3_valid_q;
-  tag_t                      s3_tag_q;
-  rd_kind_e                  s3_kind_q;
-  status_e                   s3_status_q;
-  logic                      s3_drop_q;
-  logic     [1:0][1:0][31:0] s3_prod_q;
-  rd_kind_e                  s2_kind;
-  status_e                   s2_status;
-  logic                      s2_drop;
+  logic                            s3_valid_q;
+  tag_t                            s3_tag_q;
+  rd_kind_e                        s3_kind_q;
+  status_e                         s3_status_q;
+  logic                            s3_drop_q;
+  logic     [      1:0][1:0][31:0] s3_prod_q;
+  logic     [AddrW-1:0]            s3_base_q;
+  rd_kind_e                        s2_kind;
+  status_e                         s2_status;
+  logic                            s2_drop;
 
   always_comb begin
     s2_kind   = RdRow;
@@ -350,6 +351,7 @@ module cur_gather #(
       s3_kind_q   <= s2_kind;
       s3_status_q <= s2_status;
       s3_drop_q   <= s2_drop;
+      s3_base_q   <= job_table_i[JobIdxW'(s2_tag_q.job)].desc.table_base;
       for (int h = 0; h < 2; h++) begin
         for (int k = 0; k < 2; k++) begin
           s3_prod_q[h][k] <= 32'(s2_part_q[h][2*k]) + {s2_part_q[h][2*k+1], 8'd0};
@@ -358,14 +360,15 @@ module cur_gather #(
     end
   end
 
-  // Add the cross products
+  // Add the cross products, and the table base to the outer products
   logic            s4_valid_q;
   tag_t            s4_tag_q;
   rd_kind_e        s4_kind_q;
   status_e         s4_status_q;
   logic            s4_drop_q;
   logic     [32:0] s4_mid_q;
-  logic     [63:0] s4_outer_q;
+  logic     [32:0] s4_low_q;
+  logic     [31:0] s4_high_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -382,18 +385,21 @@ module cur_gather #(
       s4_status_q <= s3_status_q;
       s4_drop_q   <= s3_drop_q;
       s4_mid_q    <= 33'(s3_prod_q[0][1]) + 33'(s3_prod_q[1][0]);
-      s4_outer_q  <= {s3_prod_q[1][1], s3_prod_q[0][0]};
+      s4_low_q    <= 33'(s3_prod_q[0][0]) + 33'(s3_base_q[31:0]);
+      s4_high_q   <= s3_prod_q[1][1] + s3_base_q[63:32];
     end
   end
 
-  // Form the full product, look up base and row size
+  // Add the cross products to each half, look up row size
+  // The low half's carries are held apart and added to the high half a stage later, so no stage of
+  // the row address holds more than one 32-bit add.
   logic                     s5_valid_q;
   tag_t                     s5_tag_q;
   rd_kind_e                 s5_kind_q;
   status_e                  s5_status_q;
   logic                     s5_drop_q;
-  logic     [         63:0] s5_product_q;
-  logic     [    AddrW-1:0] s5_base_q;
+  logic     [         33:0] s5_low_q;
+  logic     [         31:0] s5_high_q;
   logic     [   PageBits:0] s5_last_byte_q;
   logic     [RowBytesW-1:0] s4_row_bytes;
 
@@ -415,13 +421,13 @@ module cur_gather #(
       s5_kind_q      <= s4_kind_q;
       s5_status_q    <= s4_status_q;
       s5_drop_q      <= s4_drop_q;
-      s5_product_q   <= s4_outer_q + {15'd0, s4_mid_q, 16'd0};
-      s5_base_q      <= job_table_i[JobIdxW'(s4_tag_q.job)].desc.table_base;
+      s5_low_q       <= 34'(s4_low_q) + 34'({s4_mid_q[15:0], 16'd0});
+      s5_high_q      <= s4_high_q + 32'(s4_mid_q[32:16]);
       s5_last_byte_q <= (PageBits + 1)'(s4_row_bytes - RowBytesW'(1));
     end
   end
 
-  // Add the table base
+  // Carry into the high half
   logic                  s6_valid_q;
   tag_t                  s6_tag_q;
   rd_kind_e              s6_kind_q;
@@ -444,7 +450,7 @@ module cur_gather #(
       s6_kind_q      <= s5_kind_q;
       s6_status_q    <= s5_status_q;
       s6_drop_q      <= s5_drop_q;
-      s6_addr_q      <= s5_base_q + s5_product_q;
+      s6_addr_q      <= {s5_high_q + 32'(s5_low_q[33:32]), s5_low_q[31:0]};
       s6_last_byte_q <= s5_last_byte_q;
     end
   end
