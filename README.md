@@ -22,11 +22,11 @@ backward jobs, which update FP32 or BF16 tables with SGD or row-wise Adagrad.
               +---------+--------------------------------------+
                 |     ^                                        | index quads
     bag lengths v     | fetches, grants                        v
-              +---------+                              +-------------+  AR   P x 512-bit
-              |  split  |                              |  gather[p]  |-----> AXI4 read
-              +---------+                              +-------------+         |
-                   | admissions                        |   rob[p]    |<--------+ R
-                   |                                   +-------------+
+              +---------+                              +-------------+
+              |  split  |                              |  gather[p]  |
+              +---------+                              +-------------+
+                   | admissions                        |   rob[p]    |<--> cache[p] <--> P x 512-bit
+                   |                                   +-------------+      AR, R        AXI4 read
                    |                                          | rows in issue order
                    |                           +--------------+--------------+
                    |                           v                             v
@@ -47,6 +47,11 @@ backward jobs, which update FP32 or BF16 tables with SGD or row-wise Adagrad.
               +---------+
                    ^ backward index positions from idx, reads through rob[0] (training)
 ```
+
+Each row port's hot-row cache sits between its reorder buffer and the port. It answers reads
+of the lines it holds and passes every other read to memory unchanged. The training variant's
+write port sends every written burst to all caches as a snoop before it acts on the write
+response. A build without cache lines wires the port straight through.
 
 ## Features
 
@@ -120,10 +125,14 @@ step, and their versions, are listed in `tools/`.
 | 8 | 14 min 14 s | 87 min (5,012 s user, 202 s system) | `/usr/bin/time -v bash .ci/run` |
 | 2 | 45 min 25 s | 89 min (5,134 s user, 207 s system) | `taskset -c 0,1 /usr/bin/time -v bash .ci/run` |
 
-Both were measured on a fresh clone with an empty `HOME`. The 8-core run is of the release tree,
-and the 2-core run of the tree just before it, which lacked only the cycle watchdog of the three
-update arithmetic testbenches. Both ended with 111 passed, 0 failed. Before these changes one
-run took 46 minutes of wall time and 242 minutes of processor time on 8 cores.
+Both were measured on a fresh clone with an empty `HOME`, on the tree of release 1.0, before
+the hot-row cache. The 2-core run lacked only the cycle watchdog of the three update
+arithmetic testbenches. Both ended with 111 passed, 0 failed. The cache makes every simulation
+of a build with cache lines slower, even with the cache disabled, and adds 15 top-level tests,
+a unit test, three proof tasks and four coverage runs. No complete run of `.ci/run` on this
+tree has been timed. One run on 8 cores, started on a fresh clone with an empty `HOME` while
+synthesis and other simulations loaded the machine, had finished lint and elaboration after
+18 minutes and 32 of the 125 tests after 47 minutes.
 
 `make coverage` runs the 37 top-level runs listed in `dv/coverage/runs.txt`, on the default
 and training builds. `dv/coverage/select.py` picked them from the coverage data of all 114
@@ -152,12 +161,17 @@ test or make target that measured it.
 | Target 1 workload with 64-bit indices and FP32 weights, C = 16 and 256 | at least 90% of index-port beat slots | 100%, 100% | `target1_index64`, `target1_index64_c256` |
 | Target 2: 2,048 bags of 1 to 40 plus one of 65,536, C = 256 | at most 1.2 x (row beats / 4) + 2,000 = 131,585 cycles | 110,232 cycles | `target_long_bag` |
 | Target 2 workload at C = 16 | at most 130,240 cycles | 109,086 cycles | `target2_c16` |
-| Target 3: idle engine, one-row bag, D = 64, FP32 output | at most 40 cycles | 28 cycles | `target_idle_latency` |
-| Training variant, the same case to the first AW of the pooled row | no target | 32 cycles | `train_idle_latency` |
+| Target 3: idle engine, one-row bag, D = 64, FP32 output | at most 40 cycles | 32 cycles | `target_idle_latency` |
+| Training variant, the same case to the first AW of the pooled row | no target | 36 cycles | `train_idle_latency` |
 | Round-robin over a port's reducers, one reducer with two thirds of the chunks | at least 90% | 98% (reduced build 97%) | `round_robin_ports` |
 | Three reducers and four ports, one-beat FP32 rows, 800-cycle memory: reads on each port | at least 7,541 of 60,335 | 11,024, 19,382, 18,922, 11,007 | `three_reducer_ports` |
 | The same run: read-port beat slots against 32% allowed by each reducer's ports | at least 25% | 25% | `three_reducer_ports` |
 | Backward read-modify-writes in flight, distinct rows, 400-cycle memory | at least 64 | 154 | `bwd_inflight` |
+| Target 1 with the hot-row cache enabled, a table of 10^6 rows | at least 90%, hit rate below 1% | 95%, hit rate under 0.1% | `target1_cache` |
+| Target 2 with the cache enabled, a table of 10^6 rows | at most 131,784 cycles, hit rate below 1% | 110,336 cycles, hit rate under 0.1% | `target2_cache` |
+| Target 3 with the cache enabled | at most 40 cycles | 32 cycles | `target3_cache` |
+| Hot workload: FP16 rows of D = 64, Zipf exponent 1.05 over 10^6 rows, 400-cycle memory | no more cycles with the cache than without | 15,236 against 15,116 cycles (missed by 0.8%), 38% of row beats hit, 19,154 memory beats saved | `cache_hot_zipf` |
+| Pin window over three quarters of the cache under a uniform stream | no memory read of a window line after its row is filled | none of 2,100 (default) and 192 (reduced build) pinned lines read again | `cache_pin_window` |
 | One bag of 2^24 indices at C = 16 (2^20 chunks) through the merge unit | completes, exact | 4,719,089 cycles | `make deep-bag` |
 | One bag of 2^24 indices at C = 4,096 through the smallest build, fixed 100-cycle memory | completes, exact | 55,575,078 cycles (66 minutes of simulation) | `make deep-bag-top` |
 | Line and branch coverage of the RTL, the runs of `dv/coverage/runs.txt` on the default and training builds | 90% each | 99.2% lines, 98.5% branches, 144 of 144 cover points (inference 119, training 25) | `make coverage` |
@@ -166,34 +180,34 @@ test or make target that measured it.
 
 `make synth` synthesizes one shipped build at the ASAP7 slow corner and times it against the
 synthesis tool's estimate of the layout (wires, clock tree and port buffers). It passes only
-where that estimate meets the clock. "This tree" is the tree of this README.
+where that estimate meets the clock.
 
 | Build | Tree | Cells | Registers | Clock of 1,739 ps (575 MHz) | Command |
 |---|---|---|---|---|---|
-| Default inference | this tree | 2,257,460 | 388,662 | missed by 5 ps | `make synth` |
-| Default training | earlier tree, before the FP adder change | 2,879,159 | 521,010 | met with 28 ps to spare | `make synth SYNTH_TOP=cur_build_train_default` |
-| Reduced inference | this tree | 518,933 | 105,609 | met with 6 ps to spare | `make synth SYNTH_TOP=cur_build_reduced` |
-| Reduced training | this tree | 1,138,195 | 237,628 | met with 43 ps to spare | `make synth SYNTH_TOP=cur_build_train_reduced` |
+| Default inference | this tree, with the cache | 2,614,208 | 468,629 | met with 12 ps to spare | `make synth` |
+| Default training | release 1.0 | 2,879,159 | 521,010 | met with 28 ps to spare | `make synth SYNTH_TOP=cur_build_train_default` |
+| Reduced inference | before the cache was placed in the builds | 518,933 | 105,609 | met with 6 ps to spare | `make synth SYNTH_TOP=cur_build_reduced` |
+| Reduced training | before the cache was placed in the builds | 1,138,195 | 237,628 | met with 43 ps to spare | `make synth SYNTH_TOP=cur_build_train_reduced` |
 
-On an earlier tree the reduced inference build missed the clock by 12 ps, in the exponent stage
-of an FP adder of the unpack unit's dequantization (`u_unpack.g_lane[1].u_bias`). The adder now
-takes its far-path normalizing shift from a compare of the two aligned operands instead of the
-top bit of their difference, and the near-path exponent from one subtraction of the leading
-zero count, so the count and the carry chain no longer feed the exponent register in series.
-Its results are unchanged. The reduce unit tests pass, and so do the top-level tests
-`fmt_rows`, `fmt_outputs`, `gls_forward` and `sum_random_a` on the reduced build, run with the
-new adder on the tree before the package moved to version 1.1 (see the known issues). Two
-million random operand pairs, weighted to subnormal, infinite and near-cancelling cases, gave
-the same sums from the old and the new adder. The unpack unit alone, synthesized for layout
-under the 5% derate, meets the clock with 26 ps to spare, and after layout it has 169.5 ps of
-setup slack at WC. The
-latest path of the reduced inference build now runs through the gather unit's address stage.
-The default inference build now misses the clock by 5 ps on the estimate, in the gather unit's
-address stage (`u_gather.s5_base_q` to `s6_addr_q` of port 1), where it met with 30 ps to spare
-on an earlier tree. The same unit laid out alone has 216 ps of setup slack at WC. The default
-training build was not synthesized again on this tree, because its run would not have ended in
-the time left, and its row gives the earlier tree's figure. No synthesis warning is reported on
-the three builds run on this tree. The hot-row cache is not instantiated in these builds yet.
+The default inference build's latest path now runs from the weight copy of an unpack unit into
+its weight multiplier (`g_reducer[3].u_unpack`). Two RTL changes came before this figure. The FP
+adder takes its far-path normalizing shift from a compare of the two aligned operands instead
+of the top bit of their difference, and the near-path exponent from one subtraction of the
+leading zero count, so the count and the carry chain no longer feed the exponent register in
+series. This cured a miss of 12 ps in the reduced build's unpack unit, and two million random
+operand pairs, weighted to subnormal, infinite and near-cancelling cases, gave the same sums
+from the old and the new adder. The gather unit adds the table base to the row product in
+32-bit halves over three stages, with the carry last, where it made one 64-bit add before and
+missed the clock by 5 ps in the default build. The stage count, and so the latency, is the same.
+
+Synthesis results vary from run to run. On the tree with the cache and the old gather stage,
+the default inference build missed by 132 ps in the splitter's grant logic
+(`u_split.u_grant.g2_log2_group_q` to `quarter_base_q`), a free-slot search followed by a chain
+of least-work compares, and that path is not among the latest after the gather change, although
+the splitter did not change. The default training build and the reduced builds have not been
+synthesized with the cache, because their runs would not have ended in the time left. The
+update unit still adds the table base to its row product in one 64-bit add (`row_addr_q`),
+the pattern that the gather unit missed with. No synthesis warning is reported.
 
 ### Backward rate
 
@@ -207,20 +221,20 @@ bound. Figures are updates per 10^6 cycles.
 
 | Optimizer | Table | D | Pooling | Bound | Bound set by | Measured | Share of bound | Limit reached |
 |---|---|---|---|---|---|---|---|---|
-| SGD | FP32 | 64 | sum | 245,210 | row port beats | 247,983 | 101.1% | the bound |
-| SGD | FP32 | 64 | weighted sum | 245,210 | row port beats | 247,983 | 101.1% | the bound |
+| SGD | FP32 | 64 | sum | 245,210 | row port beats | 248,484 | 101.3% | the bound |
+| SGD | FP32 | 64 | weighted sum | 245,210 | row port beats | 248,484 | 101.3% | the bound |
 | SGD | FP32 | 1,024 | sum | 15,380 | row port beats | 15,625 | 101.6% | the bound |
 | SGD | FP32 | 1,024 | weighted sum | 15,380 | row port beats | 15,625 | 101.6% | the bound |
-| SGD | BF16 | 64 | sum | 320,000 | hazard entries | 248,786 | 77.7% | row path, 16 elements a cycle |
-| SGD | BF16 | 64 | weighted sum | 320,000 | hazard entries | 248,786 | 77.7% | row path, 16 elements a cycle |
+| SGD | BF16 | 64 | sum | 320,000 | hazard entries | 248,887 | 77.8% | row path, 16 elements a cycle |
+| SGD | BF16 | 64 | weighted sum | 320,000 | hazard entries | 248,887 | 77.8% | row path, 16 elements a cycle |
 | SGD | BF16 | 1,024 | sum | 30,288 | row port beats | 15,625 | 51.6% | row path, 16 elements a cycle |
 | SGD | BF16 | 1,024 | weighted sum | 30,288 | row port beats | 15,625 | 51.6% | row path, 16 elements a cycle |
-| Adagrad | FP32 | 64 | sum | 160,000 | write commands | 157,048 | 98.2% | the bound |
-| Adagrad | FP32 | 64 | weighted sum | 160,000 | write commands | 62,512 | 39.1% | sum of squares, 4 elements a cycle |
+| Adagrad | FP32 | 64 | sum | 160,000 | write commands | 153,404 | 95.9% | the bound |
+| Adagrad | FP32 | 64 | weighted sum | 160,000 | write commands | 62,474 | 39.0% | sum of squares, 4 elements a cycle |
 | Adagrad | FP32 | 1,024 | sum | 15,147 | row port beats | 15,625 | 103.2% | the bound |
 | Adagrad | FP32 | 1,024 | weighted sum | 15,147 | row port beats | 3,906 | 25.8% | sum of squares, 4 elements a cycle |
-| Adagrad | BF16 | 64 | sum | 160,000 | write commands | 163,650 | 102.3% | the bound |
-| Adagrad | BF16 | 64 | weighted sum | 160,000 | write commands | 62,506 | 39.1% | sum of squares, 4 elements a cycle |
+| Adagrad | BF16 | 64 | sum | 160,000 | write commands | 165,367 | 103.4% | the bound |
+| Adagrad | BF16 | 64 | weighted sum | 160,000 | write commands | 62,480 | 39.1% | sum of squares, 4 elements a cycle |
 | Adagrad | BF16 | 1,024 | sum | 29,398 | row port beats | 15,625 | 53.1% | row path, 16 elements a cycle |
 | Adagrad | BF16 | 1,024 | weighted sum | 29,398 | row port beats | 3,906 | 13.3% | sum of squares, 4 elements a cycle |
 
@@ -228,8 +242,9 @@ The "limit reached" column names the unit inside the block that sets the rate wh
 bound is not reached, as worked out from the update unit's widths and queue depths. A rate a
 few percent over a row-port bound comes from each bag's gradient read, which the bound counts
 and which falls outside the measured window. Why BF16 Adagrad at D = 64 passes its
-write-command bound by 2.3% has not been traced. The SGD figures are from `make test`, and the Adagrad
-figures from `bwd_rate_adagrad` run alone with `make test TEST_ARGS='--only bwd_rate_adagrad'`.
+write-command bound by 3.4% has not been traced. The figures are from `make test` on the tree
+with the hot-row cache in the build and disabled, its reset state. Every written burst is then
+still snooped by the cache of each port before its write response is acted on.
 
 ## Layout
 
@@ -264,7 +279,7 @@ wrappers add no logic.
 | `split` | `cur_split` | once |
 | `gather` | `cur_gather`, port 0 | once per port (1) |
 | `rob` | `cur_rob`, port 0 | once per port (1) |
-| `cache` | `cur_cache`, port 0, 256 lines | not yet in the build |
+| `cache` | `cur_cache`, port 0, 256 lines | once per port (1) |
 | `unpack` | `cur_unpack` | once per reducer (2) |
 | `reduce` | `cur_reduce` | once per reducer (2) |
 | `merge` | `cur_merge` | once |
@@ -297,8 +312,9 @@ before it time data pins only, and recovery and removal checks count from the pl
 on (`syn/pnr/data_pins.tcl`). Synthesis for layout runs under a 5% late derate, as room for
 what layout loses against the estimate of synthesis. The layout itself is timed without it.
 
-Every array over 4,096 bits is a macro behind the RAM wrappers. The reduced inference build
-holds 20 `fakeram7_256x256`, 125 `fakeregfile_128x64` and 9 `fakeregfile_32x46`.
+Every array over 4,096 bits is a macro behind the RAM wrappers. Without the hot-row cache the
+reduced inference build holds 20 `fakeram7_256x256`, 125 `fakeregfile_128x64` and 9
+`fakeregfile_32x46`, and its cache of 256 lines adds its data and tag macros.
 
 ### Floorplan
 
@@ -468,28 +484,31 @@ proved by its parts and no open tool stood in for the checker.
 | `cur_build_reduced`, synthesized, earlier tree | equivalence, memory budget of 9 GB, reset held for four cycles | no answer, wall budget of 540 s used up (exit 2) | `make signoff-eq SIGNOFF_TOP=cur_build_reduced EQ_BUDGET=540 EQ_MEMORY=9` |
 | `cur_build_train_reduced`, synthesized, earlier tree (1,131,202 cells) | equivalence | not proved: no answer after 896 s, then stopped | `make signoff SIGNOFF_TOP=cur_build_train_reduced EQ_BUDGET=2400` |
 
-The two gate-level runs are of the netlists that `make synth` wrote on this tree. This tree's
-package gives version 1.1 while the reference model still expects 1.0, so every top-level test
-fails at its first VERSION read here. The gate-level runs were therefore made in a copy of this
-tree whose model expects version 1.1, with nothing else changed. The whole-build equivalence
-checks were not run again on this tree.
+The two gate-level runs are of netlists synthesized from the tree before the hot-row cache was
+placed in the builds, run with a reference model that expects version 1.1. The whole-build
+equivalence checks were not run again.
 
-## Release 1.0
+## Release 1.1
 
-This is version 1.0 of the block, and its VERSION register reads 0x00010000. Every feature of
-the requirements is built. The table gives each check that a release passes, with its result
-on the release tree and the make target that measured it. The first six are one run of
-`.ci/run` on 8 cores.
+This is version 1.1 of the block, and its VERSION register reads 0x00010001. It adds the
+hot-row cache with software pinning, the first item of the requirements' later work, to every
+feature of release 1.0. The cache has 1,024 lines a port in the default builds, 256 in the
+reduced builds and 4,096 in the largest builds, and the smallest builds have none (BUILD2).
+Its specification is the "Hot-row cache" section of the interface specification, its design
+review rows are in the design review, and its line-state protocol is model-checked (`make
+model`). The table gives each check that a release passes, with its result on this tree and
+the make target that measured it. The first six come from one run of `.ci/run` on 8 cores,
+which had not finished its test, coverage and formal stages when this table was written.
 
 | Check | Result | Make target |
 |---|---|---|
 | Lint, Verilator `-Wall` and slang, 15 builds | pass, 30 runs | `make lint` |
 | Latches, loops, undriven and multiply driven nets, 15 builds | pass, 15 builds | `make elab` |
-| Unit and top-level tests | 106 passed, 0 failed, and the 2 listed known issues `bwd_rate_sgd` and `bwd_rate_adagrad` fail | `make test` |
-| Line, branch and cover point coverage | 99.2% of lines, 98.5% of branches, 144 of 144 cover points | `make coverage` |
-| Formal proofs, bounded | 16 tasks pass, at depths of 9 to 20 cycles | `make formal` |
-| Mutants | 42 killed, 2 proved equivalent, 2 waived, 0 survived | `make mutants` |
-| Synthesis at 575 MHz, the four builds of the Synthesis table | reduced builds met with 6 ps and 43 ps to spare, default inference missed by 5 ps, default training not run on this tree | `make synth` |
+| Unit and top-level tests | not complete in a timed run: of the first 38 of 125 tests, 34 passed and the 4 listed known issues `cache_hot_zipf`, `bwd_rate_sgd`, `bwd_queue_fill` and `bwd_rate_adagrad` failed; on release 1.0, 106 passed | `make test` |
+| Line, branch and cover point coverage | not measured on this tree; on release 1.0, 99.2% of lines, 98.5% of branches, 144 of 144 cover points | `make coverage` |
+| Formal proofs, bounded | the three cache tasks pass at depths of 13 and 14 cycles when run alone; the whole stage not complete in a timed run; on release 1.0, 16 tasks passed at depths of 9 to 20 cycles | `make formal` |
+| Mutants | 45 killed, 2 proved equivalent, 2 waived, 0 survived, and m51 skipped because its line is gone from the cache's lookup | `make mutants` |
+| Synthesis at 575 MHz, the four builds of the Synthesis table | default inference with the cache met with 12 ps to spare; the other three builds not run with the cache (earlier figures met) | `make synth` |
 | Layout at 575 MHz unit by unit, both corners, routed netlists equal to their RTL | not passed: the split unit, the reducer, the index unit, the merge unit and the cache keep router DRC violations at their RAM macros, and the training build's own units are not laid out | `make pnr` |
 | Gate-level run from X of the synthesized reduced builds | pass, no X on any control output after reset, with the model at version 1.1 | `make signoff-gls` |
 | Equivalence of netlist and RTL | every routed unit netlist proved; the whole builds not proved | `make pnr`, `make signoff` |
@@ -507,12 +526,10 @@ hang.
   misses setup by 17.6 ps after global routing, at its output `ready_valid_o`, whose path the
   unit's output budget of 20% makes longer than inside the build. That path has not been
   shortened in the RTL.
-- The package of this tree gives version 1.1 (VERSION reads 0x00010001), while the reference
-  model and the release text above still give 1.0, so every top-level test fails at its first
-  VERSION read on this tree. The model moves to 1.1 with the cache's integration into the tops.
-- The default inference build misses the clock by 5 ps on the synthesis estimate, in the
-  gather unit's address stage (see Synthesis). The path has not been shortened yet, and the
-  default training build has not been synthesized on this tree.
+- Only the default inference build has been synthesized with the cache. The default training
+  build and the reduced builds have figures from earlier trees (see Synthesis), and one run on
+  the default inference build missed by 132 ps in the splitter's grant logic before an
+  unrelated change, so that path may miss again.
 - Units of the reduced training build that are not laid out: `train_idx` and the update unit's
   front end, Adagrad control and row path, because the time went to the inference units and
   the floorplan. Their sizes after synthesis are under Layout. The write port and the gradient
@@ -528,7 +545,41 @@ hang.
   equivalence checker gave no answer on them, see Netlist sign-off).
 - The hot-row cache (`cache`), laid out alone at the reduced configuration, kept 670 router
   violations at its macros' pin edges after one attempt, so its routed netlist has not been
-  proved. It is not yet instantiated in any build, so no build figure includes it.
+  proved.
+- On the hot workload (`cache_hot_zipf`) a job takes 0.8% more cycles with the cache enabled
+  than disabled (15,236 against 15,116), against the specification's rule that it takes no
+  more. Two arbitrations of the cache's read data path were tried. Alternating hit beats with
+  memory beats cost 3.9%, because the reorder buffer delivers in order and waits for the misses'
+  beats. Memory beats first, with a hit beat taking the path after 16 cycles of waiting, gives
+  the figure above. The rest is the lookup's latency: a miss reaches memory only after its last
+  line is looked up, six cycles and one a line after the read is accepted, and a sequencer
+  that sent the AR at the first line found absent was not built.
+- A build with a cache adds four cycles to the idle latency even while the cache is disabled
+  (`target_idle_latency` reads 32 cycles, against 28 in release 1.0 and the limit of 40),
+  because every read and beat passes the cache's registers.
+- The cache's snoop acknowledges a written burst in the cycle its last line is issued, two
+  cycles before that line's state changes, which is safe because a read accepted after the
+  acknowledge reads the line state four cycles later at the earliest. That margin is checked
+  by a simulation assertion (`a_no_hit_after_snoop`), not by a proof. The acknowledge is
+  combinational from the snoop request through each cache into the write port's join, and
+  the default training build with the join has not been synthesized.
+- The cache's formal task proves its properties to a depth of 14 cycles at 256 lines, with
+  read IDs 0 to 3 and bursts of up to four lines. Within that depth no fill turns stale, no
+  valid way is replaced and no lookup finds every way taken, so those cases are checked in
+  simulation only. The Murphi model of the line states has one set of two ways with three
+  addresses, two reads and two writes, and leaves out the pseudo-LRU order, the counters, the
+  enable, reset and overlapping writes (the ordering models document).
+- The cache's four mutants are all in control logic, because the mutant script's classifier
+  finds no data line in the cache. One of them (m51) was drawn on an earlier version of the
+  lookup and its line is gone, so three run, and no replacement has been drawn yet.
+- Several top-level cache checks are exact only on one-port builds, because the port that reads
+  a row is not specified. On multi-port builds `cache_pin_window` checks only the lines that its
+  first phase read, `cache_no_alloc` bounds the no-allocate job's hits, and the stale half of
+  `cache_invalidate_start` accepts the old or the new row. The cache unit testbench cannot see
+  line state, so in random traffic a hit lost to a spurious miss passes unseen there.
+- The cache makes every simulation of a build with cache lines slower, even with the cache
+  disabled, and `.ci/run` now takes longer than the half hour it aims at (see Running the
+  checks).
 - The formal proofs are bounded, at 9 to 20 cycles from the release of reset, because
   unbounded proofs of the merge unit and the hazard table did not converge within minutes.
   The formal proofs document gives the depth of each task under Results.
