@@ -164,7 +164,7 @@ test or make target that measured it.
 | Target 3: idle engine, one-row bag, D = 64, FP32 output | at most 40 cycles | 32 cycles | `target_idle_latency` |
 | Training variant, the same case to the first AW of the pooled row | no target | 36 cycles | `train_idle_latency` |
 | Round-robin over a port's reducers, one reducer with two thirds of the chunks | at least 90% | 98% (reduced build 97%) | `round_robin_ports` |
-| Three reducers and four ports, one-beat FP32 rows, 800-cycle memory: reads on each port | at least 7,541 of 60,335 | 11,024, 19,382, 18,922, 11,007 | `three_reducer_ports` |
+| Three reducers and four ports, one-beat FP32 rows, 800-cycle memory: reads on each port | at least 7,541 of 60,335 | 11,211, 18,997, 18,891, 11,236 | `three_reducer_ports` |
 | The same run: read-port beat slots against 32% allowed by each reducer's ports | at least 25% | 25% | `three_reducer_ports` |
 | Backward read-modify-writes in flight, distinct rows, 400-cycle memory | at least 64 | 154 | `bwd_inflight` |
 | Target 1 with the hot-row cache enabled, a table of 10^6 rows | at least 90%, hit rate below 1% | 95%, hit rate under 0.1% | `target1_cache` |
@@ -615,8 +615,8 @@ hang.
 - In a build of three reducers and four ports, reducer 0 reads through ports 0 and 3 and each
   other reducer through one port. Where the ports' reads in flight set the rate, reducer 0
   gains far less than its second port offers. In `three_reducer_ports` ports 0 and 3 carry
-  11,024 and 11,007 reads against 19,382 and 18,922 on ports 1 and 2, so reducer 0 takes
-  about 15% more rows than the others, not twice as many. Arrived rows wait in the reorder
+  11,211 and 11,236 reads against 18,997 and 18,891 on ports 1 and 2, so reducer 0 takes
+  about 18% more rows than the others, not twice as many. Arrived rows wait in the reorder
   buffers of ports 0 and 3 (about 60 beats for about 300 cycles on average, against none on
   ports 1 and 2), so the limit lies at reducer 0's input and not in the ports. It has not been
   traced further.
