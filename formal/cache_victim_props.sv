@@ -8,30 +8,30 @@
 
 // Line state: victims and the ways a fill may make valid
 module cur_cache_victim_props #(
-    parameter int unsigned Sets   = 64,
-    parameter int unsigned CountW = 7,
-    localparam int unsigned SetW  = $clog2(Sets)
+    parameter  int unsigned Sets   = 64,
+    parameter  int unsigned CountW = 7,
+    localparam int unsigned SetW   = $clog2(Sets)
 ) (
     input logic                                      clk_i,
     input logic                                      rst_ni,
     input logic                                      commit_i,
-    input logic [SetW-1:0]                           commit_set_i,
+    input logic [              SetW-1:0]             commit_set_i,
     input logic                                      alloc_i,
-    input logic [1:0]                                alloc_way_i,
+    input logic [                   1:0]             alloc_way_i,
     input logic                                      fill_i,
-    input logic [SetW-1:0]                           fill_set_i,
-    input logic [1:0]                                fill_way_i,
+    input logic [              SetW-1:0]             fill_set_i,
+    input logic [                   1:0]             fill_way_i,
     input logic                                      fill_ok_i,
     input logic                                      snoop_i,
-    input logic [SetW-1:0]                           snoop_set_i,
+    input logic [              SetW-1:0]             snoop_set_i,
     input logic [cur_pkg::CacheWays-1:0]             snoop_ways_i,
     input logic                                      invalidate_i,
-    input logic [cur_pkg::CacheWays-1:0]             valid_q  [Sets],
-    input logic [cur_pkg::CacheWays-1:0]             valid_d  [Sets],
-    input logic [cur_pkg::CacheWays-1:0]             pending_q[Sets],
-    input logic [cur_pkg::CacheWays-1:0]             drop_q   [Sets],
-    input logic [cur_pkg::CacheWays-1:0]             pinned_q [Sets],
-    input logic [cur_pkg::CacheWays-1:0][CountW-1:0] count_q  [Sets]
+    input logic [cur_pkg::CacheWays-1:0]             valid_q     [Sets],
+    input logic [cur_pkg::CacheWays-1:0]             valid_d     [Sets],
+    input logic [cur_pkg::CacheWays-1:0]             pending_q   [Sets],
+    input logic [cur_pkg::CacheWays-1:0]             drop_q      [Sets],
+    input logic [cur_pkg::CacheWays-1:0]             pinned_q    [Sets],
+    input logic [cur_pkg::CacheWays-1:0][CountW-1:0] count_q     [Sets]
 );
 
   import cur_pkg::*;
@@ -87,27 +87,27 @@ endmodule
 
 // Fills whose memory read may predate a snoop or an invalidate that has completed
 module cur_cache_fill_props #(
-    parameter int unsigned Sets       = 64,
-    parameter int unsigned Ids        = 256,
-    parameter int unsigned BurstLines = 64,
-    localparam int unsigned SetW      = $clog2(Sets),
-    localparam int unsigned LineAddrW = cur_pkg::AddrW - 6,
-    localparam int unsigned BeatW     = $clog2(BurstLines),
-    localparam int unsigned IdW       = $clog2(Ids)
+    parameter  int unsigned Sets       = 64,
+    parameter  int unsigned Ids        = 256,
+    parameter  int unsigned BurstLines = 64,
+    localparam int unsigned SetW       = $clog2(Sets),
+    localparam int unsigned LineAddrW  = cur_pkg::AddrW - 6,
+    localparam int unsigned BeatW      = $clog2(BurstLines),
+    localparam int unsigned IdW        = $clog2(Ids)
 ) (
-    input logic                                  clk_i,
-    input logic                                  rst_ni,
-    input cur_pkg::row_axi_req_t                 mem_req_o,
-    input cur_pkg::row_axi_rsp_t                 mem_rsp_i,
-    input cur_pkg::cache_cmd_t                   cmd_i,
-    input logic                                  snoop_valid_i,
-    input logic                                  snoop_ready_o,
-    input cur_pkg::snoop_t                       snoop_i,
-    input logic                                  fill_i,
-    input logic [SetW-1:0]                       fill_set_i,
-    input logic [1:0]                            fill_way_i,
-    input logic [cur_pkg::RowIdW-1:0]            fill_id_i,
-    input logic [cur_pkg::CacheWays-1:0]         valid_q[Sets]
+    input logic                                           clk_i,
+    input logic                                           rst_ni,
+    input cur_pkg::row_axi_req_t                          mem_req_o,
+    input cur_pkg::row_axi_rsp_t                          mem_rsp_i,
+    input cur_pkg::cache_cmd_t                            cmd_i,
+    input logic                                           snoop_valid_i,
+    input logic                                           snoop_ready_o,
+    input cur_pkg::snoop_t                                snoop_i,
+    input logic                                           fill_i,
+    input logic                  [              SetW-1:0] fill_set_i,
+    input logic                  [                   1:0] fill_way_i,
+    input logic                  [   cur_pkg::RowIdW-1:0] fill_id_i,
+    input logic                  [cur_pkg::CacheWays-1:0] valid_q      [Sets]
 );
 
   import cur_pkg::*;
@@ -137,13 +137,13 @@ module cur_cache_fill_props #(
 
   // Each memory read: its first line, whether its AR left before the snoop in progress, and the
   // beats that a completed snoop or an invalidate has met since its AR left
-  logic [LineAddrW-1:0]  base_q [Ids];
-  logic [Ids-1:0]        early_q;
-  logic [BurstLines-1:0] stale_q[Ids];
-  logic [BeatW-1:0]      beat_q [Ids];
+  logic [ LineAddrW-1:0] base_q  [Ids];
+  logic [       Ids-1:0] early_q;
+  logic [BurstLines-1:0] stale_q [Ids];
+  logic [     BeatW-1:0] beat_q  [Ids];
   logic                  ar_fire;
   logic                  r_fire;
-  logic [LineAddrW-1:0]  ar_line;
+  logic [ LineAddrW-1:0] ar_line;
 
   assign ar_fire = mem_req_o.ar_valid && mem_rsp_i.ar_ready;
   assign r_fire  = mem_rsp_i.r_valid && mem_req_o.r_ready;
@@ -163,9 +163,9 @@ module cur_cache_fill_props #(
       end
       for (int i = 0; i < Ids; i++) begin
         for (int b = 0; b < BurstLines; b++) begin
-          if (cmd_i.invalidate ||
-              ((snoop_start || early_q[i]) && snooped && in_snoop(base_q[i] + LineAddrW'(b))))
-          begin
+          if (cmd_i.invalidate || ((snoop_start || early_q[i]) && snooped && in_snoop(
+                  base_q[i] + LineAddrW'(b)
+              ))) begin
             stale_q[i][b] <= 1'b1;
           end
         end
@@ -205,34 +205,60 @@ module cur_cache_fill_props #(
       beat_d1_q <= '0;
       beat_d2_q <= '0;
     end else begin
-      beat_d1_q       <= beat_in;
-      beat_d2_q       <= beat_d1_q;
+      beat_d1_q <= beat_in;
+      beat_d2_q <= beat_d1_q;
       beat_d1_q.stale <= beat_in.stale || cmd_i.invalidate ||
-          (early_q[beat_in.id[IdW-1:0]] && snooped && in_snoop(beat_in.line));
+          (early_q[beat_in.id[IdW-1:0]] && snooped && in_snoop(
+          beat_in.line
+      ));
       beat_d2_q.stale <= beat_d1_q.stale || cmd_i.invalidate ||
-          (early_q[beat_d1_q.id[IdW-1:0]] && snooped && in_snoop(beat_d1_q.line));
+          (early_q[beat_d1_q.id[IdW-1:0]] && snooped && in_snoop(
+          beat_d1_q.line
+      ));
     end
   end
 
-  // Check the line state one cycle after the fill
+  // Check the line state three cycles after the fill. The cache acknowledges a snoop as its
+  // last line is issued and changes that line's state two cycles later, so a stale fill that
+  // lands in between leaves its line valid until then, before any read accepted after the
+  // acknowledge can look it up.
+  localparam int unsigned FillDelay = 3;
+
+  logic            fill_d_q      [FillDelay];
+  logic            fill_stale_d_q[FillDelay];
+  logic [SetW-1:0] fill_set_d_q  [FillDelay];
+  logic [     1:0] fill_way_d_q  [FillDelay];
   logic            fill_q;
   logic            fill_stale_q;
   logic [SetW-1:0] fill_set_q;
-  logic [1:0]      fill_way_q;
+  logic [     1:0] fill_way_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_q       <= 1'b0;
-      fill_stale_q <= 1'b0;
-      fill_set_q   <= '0;
-      fill_way_q   <= '0;
+      for (int d = 0; d < FillDelay; d++) begin
+        fill_d_q[d]       <= 1'b0;
+        fill_stale_d_q[d] <= 1'b0;
+        fill_set_d_q[d]   <= '0;
+        fill_way_d_q[d]   <= '0;
+      end
     end else begin
-      fill_q       <= fill_i;
-      fill_stale_q <= beat_d2_q.stale;
-      fill_set_q   <= fill_set_i;
-      fill_way_q   <= fill_way_i;
+      fill_d_q[0]       <= fill_i;
+      fill_stale_d_q[0] <= beat_d2_q.stale;
+      fill_set_d_q[0]   <= fill_set_i;
+      fill_way_d_q[0]   <= fill_way_i;
+      for (int d = 1; d < FillDelay; d++) begin
+        fill_d_q[d]       <= fill_d_q[d-1];
+        fill_stale_d_q[d] <= fill_stale_d_q[d-1];
+        fill_set_d_q[d]   <= fill_set_d_q[d-1];
+        fill_way_d_q[d]   <= fill_way_d_q[d-1];
+      end
     end
   end
+
+  assign fill_q       = fill_d_q[FillDelay-1];
+  assign fill_stale_q = fill_stale_d_q[FillDelay-1];
+  assign fill_set_q   = fill_set_d_q[FillDelay-1];
+  assign fill_way_q   = fill_way_d_q[FillDelay-1];
 
   // Every fill is the owner's beat of two cycles before
   logic p_fill_aligned;
@@ -247,8 +273,8 @@ module cur_cache_fill_props #(
     if (rst_ni) begin
       a_fill_aligned : assert (p_fill_aligned);
       a_stale_not_valid : assert (p_stale_not_valid);
-      c_stale_fill : cover (fill_q && fill_stale_q);
-      c_fill : cover (fill_q && valid_q[fill_set_q][fill_way_q]);
+      c_stale_fill : cover (fill_d_q[0] && fill_stale_d_q[0]);
+      c_fill : cover (fill_d_q[0] && valid_q[fill_set_d_q[0]][fill_way_d_q[0]]);
     end
   end
 `else
@@ -300,8 +326,8 @@ endmodule
 // Cache under proof at the smallest build, 256 lines in 64 sets, with reads of up to four lines
 // under four IDs and snoops of up to four lines
 module cur_cache_victim_formal #(
-    parameter  int unsigned Ids      = 4,
-    parameter  int unsigned MaxLines = 4,
+    parameter  int unsigned Ids       = 4,
+    parameter  int unsigned MaxLines  = 4,
     localparam int unsigned LineAddrW = cur_pkg::AddrW - 6
 ) (
     input logic                  clk_i,
@@ -392,16 +418,16 @@ module cur_cache_victim_formal #(
   );
 
   // Environment: reset once, then the reorder buffer, memory and write port by their contracts
-  logic           reset_done = 1'b0;
-  logic           rob_wait_q = 1'b0;
-  logic           mem_wait_q = 1'b0;
-  logic           snoop_wait_q = 1'b0;
-  row_ar_t        rob_ar_q;
-  cache_ar_t      rob_side_q;
-  row_r_t         mem_r_q;
-  snoop_t         snoop_q;
-  logic [Ids-1:0] rob_busy_q = '0;
-  logic [6:0]     mem_left_q [Ids];
+  logic                reset_done = 1'b0;
+  logic                rob_wait_q = 1'b0;
+  logic                mem_wait_q = 1'b0;
+  logic                snoop_wait_q = 1'b0;
+  row_ar_t             rob_ar_q;
+  cache_ar_t           rob_side_q;
+  row_r_t              mem_r_q;
+  snoop_t              snoop_q;
+  logic      [Ids-1:0] rob_busy_q = '0;
+  logic      [    6:0] mem_left_q          [Ids];
 
   initial begin
     for (int i = 0; i < Ids; i++) begin
