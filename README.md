@@ -130,9 +130,10 @@ the hot-row cache. The 2-core run lacked only the cycle watchdog of the three up
 arithmetic testbenches. Both ended with 111 passed, 0 failed. The cache makes every simulation
 of a build with cache lines slower, even with the cache disabled, and adds 15 top-level tests,
 a unit test, three proof tasks and four coverage runs. No complete run of `.ci/run` on this
-tree has been timed. One run on 8 cores, started on a fresh clone with an empty `HOME` while
-synthesis and other simulations loaded the machine, had finished lint and elaboration after
-18 minutes and 32 of the 125 tests after 47 minutes.
+tree has been timed to its end. One run on 8 cores, started on a fresh clone with an empty
+`HOME` while synthesis and other simulations loaded the machine, finished lint and elaboration
+after 18 minutes and the tests and proofs after 68 minutes, with coverage still running. The
+coverage stage now runs three simulations at a time on 8 cores.
 
 `make coverage` runs the 37 top-level runs listed in `dv/coverage/runs.txt`, on the default
 and training builds. `dv/coverage/select.py` picked them from the coverage data of all 114
@@ -498,15 +499,15 @@ Its specification is the "Hot-row cache" section of the interface specification,
 review rows are in the design review, and its line-state protocol is model-checked (`make
 model`). The table gives each check that a release passes, with its result on this tree and
 the make target that measured it. The first six come from one run of `.ci/run` on 8 cores,
-which had not finished its test, coverage and formal stages when this table was written.
+which had not finished its coverage stage when this table was written.
 
 | Check | Result | Make target |
 |---|---|---|
 | Lint, Verilator `-Wall` and slang, 15 builds | pass, 30 runs | `make lint` |
 | Latches, loops, undriven and multiply driven nets, 15 builds | pass, 15 builds | `make elab` |
-| Unit and top-level tests | not complete in a timed run: of the first 38 of 125 tests, 34 passed and the 4 listed known issues `cache_hot_zipf`, `bwd_rate_sgd`, `bwd_queue_fill` and `bwd_rate_adagrad` failed; on release 1.0, 106 passed | `make test` |
+| Unit and top-level tests | 122 passed, 0 failed, and the 4 listed known issues `cache_hot_zipf`, `bwd_rate_sgd`, `bwd_queue_fill` and `bwd_rate_adagrad` failed | `make test` |
 | Line, branch and cover point coverage | not measured on this tree; on release 1.0, 99.2% of lines, 98.5% of branches, 144 of 144 cover points | `make coverage` |
-| Formal proofs, bounded | the three cache tasks pass at depths of 13 and 14 cycles when run alone; the whole stage not complete in a timed run; on release 1.0, 16 tasks passed at depths of 9 to 20 cycles | `make formal` |
+| Formal proofs, bounded | 18 of 19 tasks passed at depths of 9 to 20 cycles. The cache's fill task failed, because its checker expected a stale fill's line to be invalid one cycle after the fill, where the cache now leaves it valid until its snoop's state change two cycles after the acknowledge. The checker now looks three cycles after the fill, and the fill and cover tasks then passed when run alone | `make formal` |
 | Mutants | 45 killed, 2 proved equivalent, 2 waived, 0 survived, and m51 skipped because its line is gone from the cache's lookup | `make mutants` |
 | Synthesis at 575 MHz, the four builds of the Synthesis table | default inference with the cache met with 12 ps to spare; the other three builds not run with the cache (earlier figures met) | `make synth` |
 | Layout at 575 MHz unit by unit, both corners, routed netlists equal to their RTL | not passed: the split unit, the reducer, the index unit, the merge unit and the cache keep router DRC violations at their RAM macros, and the training build's own units are not laid out | `make pnr` |
