@@ -451,9 +451,14 @@ to the cycle in which its fill reaches the line state. Both are in
        step with the fill path, so the next property cannot hold vacuously.
    * - ``a_stale_not_valid``
      - A beat of a line that a snoop met, where the beat's memory read left
-       before the write port presented that snoop, never leaves its line
-       valid. The same holds for a memory read that left before an
-       invalidate. Such a beat can carry data from before the write.
+       before the write port presented that snoop, does not leave its line
+       valid three cycles after its fill. The same holds for a memory read
+       that left before an invalidate. Such a beat can carry data from before
+       the write. The cache acknowledges a snoop as it issues the burst's last
+       line and changes that line's state two cycles later, so a stale fill
+       that lands in between leaves its line valid until then. A read accepted
+       after the acknowledge looks the line up four cycles later at the
+       earliest, so it never meets that state.
 
 The proof instance (``cur_cache_victim_formal``) is the cache of the smallest
 build that has one, 256 lines in 64 sets of 4 ways. There is no smaller
