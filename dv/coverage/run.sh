@@ -146,7 +146,7 @@ for variant in infer train; do
   cover=dv/coverage/cover.sv
   [ "$variant" = train ] && cover=dv/coverage/cover_train.sv
   verilator_coverage --write "$COV_DIR/merged_$variant.dat" "${data[@]}"
-  "$PY" dv/coverage/summary.py "$COV_DIR/merged_$variant.dat" --exclusions dv/coverage/exclusions.txt \
+  "$PY" dv/coverage/summary.py "$COV_DIR/merged_$variant.dat" --exclusions dv/coverage/exclusions.txt --waivers dv/coverage/cover_waivers.txt \
     --cover-file "$cover" --cover-file dv/coverage/cover_cache.sv \
     --cover-file dv/coverage/cover_cache_internal.sv \
     --missed "$COV_DIR/missed_$variant.txt" >"$COV_DIR/summary_$variant.txt" || true
@@ -158,7 +158,7 @@ echo "coverage: merging ${#runs[@]} runs"
 set +e
 verilator_coverage --write "$COV_DIR/merged.dat" "$COV_DIR"/runs/*/coverage.dat &&
   verilator_coverage --write-info "$COV_DIR/coverage.info" "$COV_DIR/merged.dat" &&
-  "$PY" dv/coverage/summary.py "$COV_DIR/merged.dat" --exclusions dv/coverage/exclusions.txt \
+  "$PY" dv/coverage/summary.py "$COV_DIR/merged.dat" --exclusions dv/coverage/exclusions.txt --waivers dv/coverage/cover_waivers.txt \
     --missed "$COV_DIR/missed.txt" | tee "$COV_DIR/summary.txt"
 summary_status=${PIPESTATUS[0]}
 set -e

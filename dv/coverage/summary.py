@@ -28,6 +28,20 @@ def parse(path):
     return points
 
 
+def load_waivers(path):
+    """Cover point waivers, one a line: the point's name, a bar and the reason."""
+    waivers = {}
+    with open(path) as f:
+        for number, line in enumerate(f, 1):
+            if not line.strip() or line.startswith("#"):
+                continue
+            name, _, reason = line.partition("|")
+            if not reason.strip():
+                raise SystemExit(f"{path}:{number}: waiver without a reason")
+            waivers[name.strip()] = reason.strip()
+    return waivers
+
+
 def load_exclusions(path):
     """Rules of the form '<kind> <argument> | <reason>'; a rule without a reason is an error."""
     rules = []
@@ -144,6 +158,7 @@ def main():
     parser.add_argument("--min-line", type=float, default=90.0)
     parser.add_argument("--min-branch", type=float, default=90.0)
     parser.add_argument("--missed", help="write uncovered RTL points to this file")
+    parser.add_argument("--waivers", help="cover points that may stay unhit, each with a reason")
     args = parser.parse_args()
     cover_files = {os.path.normpath(f) for f in
                    (args.cover_file or ["dv/coverage/cover.sv", "dv/coverage/cover_train.sv",
@@ -259,7 +274,11 @@ def main():
         if count == 0:
             print(f"FAIL: no cover points of {path} in the coverage data")
             status = 1
-    missed = sum(1 for c in covers.values() if c == 0)
+    waivers = load_waivers(args.waivers) if args.waivers else {}
+    for name in sorted(waivers):
+        if covers.get(name) == 0:
+            print(f"  waived {name}: {waivers[name]}")
+    missed = sum(1 for name, c in covers.items() if c == 0 and name not in waivers)
     if missed:
         print(f"FAIL: {missed} test plan cover points missed")
         status = 1

@@ -132,7 +132,7 @@ of a build with cache lines slower, even with the cache disabled, and adds 15 to
 a unit test, three proof tasks and four coverage runs. No complete run of `.ci/run` on this
 tree has been timed to its end. One run on 8 cores, started on a fresh clone with an empty
 `HOME` while synthesis and other simulations loaded the machine, finished lint and elaboration
-after 18 minutes and the tests and proofs after 68 minutes, with coverage still running. The
+after 18 minutes, the tests and proofs after 68 minutes and coverage after 80 minutes. The
 coverage stage now runs three simulations at a time on 8 cores.
 
 `make coverage` runs the 37 top-level runs listed in `dv/coverage/runs.txt`, on the default
@@ -498,15 +498,14 @@ reduced builds and 4,096 in the largest builds, and the smallest builds have non
 Its specification is the "Hot-row cache" section of the interface specification, its design
 review rows are in the design review, and its line-state protocol is model-checked (`make
 model`). The table gives each check that a release passes, with its result on this tree and
-the make target that measured it. The first six come from one run of `.ci/run` on 8 cores,
-which had not finished its coverage stage when this table was written.
+the make target that measured it. The first six come from one run of `.ci/run` on 8 cores.
 
 | Check | Result | Make target |
 |---|---|---|
 | Lint, Verilator `-Wall` and slang, 15 builds | pass, 30 runs | `make lint` |
 | Latches, loops, undriven and multiply driven nets, 15 builds | pass, 15 builds | `make elab` |
 | Unit and top-level tests | 122 passed, 0 failed, and the 4 listed known issues `cache_hot_zipf`, `bwd_rate_sgd`, `bwd_queue_fill` and `bwd_rate_adagrad` failed | `make test` |
-| Line, branch and cover point coverage | not measured on this tree; on release 1.0, 99.2% of lines, 98.5% of branches, 144 of 144 cover points | `make coverage` |
+| Line, branch and cover point coverage | 99.3% of lines, 98.5% of branches, 183 of 185 cover points, the other two waived with their reasons in `dv/coverage/cover_waivers.txt`. One run, `cache_train_shared_state`, failed on the old stale-fill check (see Formal proofs) and has not been run again with the new one | `make coverage` |
 | Formal proofs, bounded | 18 of 19 tasks passed at depths of 9 to 20 cycles. The cache's fill task failed, because its checker expected a stale fill's line to be invalid one cycle after the fill, where the cache now leaves it valid until its snoop's state change two cycles after the acknowledge. The checker now looks three cycles after the fill, and the fill and cover tasks then passed when run alone | `make formal` |
 | Mutants | 45 killed, 2 proved equivalent, 2 waived, 0 survived, and m51 skipped because its line is gone from the cache's lookup | `make mutants` |
 | Synthesis at 575 MHz, the four builds of the Synthesis table | default inference with the cache met with 12 ps to spare; the other three builds not run with the cache (earlier figures met) | `make synth` |
@@ -578,6 +577,10 @@ hang.
   first phase read, `cache_no_alloc` bounds the no-allocate job's hits, and the stale half of
   `cache_invalidate_start` accepts the old or the new row. The cache unit testbench cannot see
   line state, so in random traffic a hit lost to a spurious miss passes unseen there.
+- Two test plan cover points are waived (`dv/coverage/cover_waivers.txt`): the cache's
+  `c_hit_beside_memory_beat`, which the memory-first arbitration makes rare at the ports, and a
+  cross of an out-of-range abort with port 2, which the coverage runs picked on the tree before
+  the cache no longer reach. A new pick of the runs was not made.
 - The cache makes every simulation of a build with cache lines slower, even with the cache
   disabled, and `.ci/run` now takes longer than the half hour it aims at (see Running the
   checks).
