@@ -1118,6 +1118,14 @@ Otherwise the cache looks up every line of the read, one line a cycle.
   passes back unchanged, with its data, RRESP and RLAST. A read of three lines
   of which two are valid is a miss and reads all three lines from memory.
 
+A miss goes to the port as soon as its lookup meets its first line that is not
+valid. The lookup of its later lines goes on behind the AR and allocates them as
+described below, so the AR of a long read can leave up to one cycle a line
+earlier than the end of its lookup. The cache accepts no R beat of a read at the
+port before the lookup of all of that read's lines has finished, and holds
+RREADY low for it. With any memory latency above the longest lookup (ARLEN + 1
+cycles and the pipeline's six) RREADY is therefore never held for this reason.
+
 Allocation and fills
 --------------------
 
@@ -1281,7 +1289,10 @@ In the training variant each cache snoops each burst of the write port (pooled
 rows, table rows and Adagrad state words) when its B response arrives. The snoop
 takes one line of the burst a cycle, so a burst of n lines takes n cycles. It
 makes the valid lines of the burst invalid and drops its pending lines,
-including allocations still being looked up. The block acts on the response, in
+including allocations still being looked up. A line of a miss that has already
+gone to the port, and whose lookup reaches the line only after the snoop, is
+allocated as dropped or not allocated, because the memory may have served the
+read before the write. The block acts on the response, in
 the hazard table and for job completion, only when all caches have finished
 their snoops. A read that the block makes after that cannot hit data from before
 the write, and a fill that was in flight at the snoop still reaches its read,
