@@ -316,7 +316,7 @@ Hot-row cache in the Curassow-SLS interface specification.
    * - 1
      - A hit that waited for its data read returned a word that a later fill had rewritten. With three ways of each set pinned and a 64-line row A valid in the fourth way, A hits but its data reads wait behind other hit beats. Row B on the same sets misses, takes the fourth way, and its fill lands first, so A's hit returns B's data with OKAY. An invalidation, a snoop or an error beat followed by reuse of the invalid way does the same.
      - high
-     - Each way counts the hits waiting to read it. A way with waiting hits is never replaced, and an invalidated way is not reused until its count is 0. Hit decisions and victim choices on one set see each other in the lookup pipeline.
+     - The line state keeps the line of every hit that waits to read it, until its beat is read. A way with waiting hits is never replaced, and an invalidated way is not reused until its last hit has read it. Hit decisions and victim choices on one set see each other in the lookup pipeline.
      - cache_unit_queued_hit_pinned (dv/unit/cache), cache_pin_window, cache model
    * - 2
      - A snoop at the AW transfer missed fills allocated after it. The Adagrad state words of 16 rows share one line S. In the batch of rows 0, 1, 0, row 0's write snoops S and leaves, row 1's state read allocates S and its fill returns the old state of row 0 before the write lands, and row 0's next update hits S and loses the first update. FP32 rows of dimension 1 at a 4-byte stride fail in the same way.

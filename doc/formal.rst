@@ -423,7 +423,11 @@ Hot-row cache
 The cache must never replace a way that a read still needs, and it must never
 keep the data of a fill that may be older than a completed write. Two checkers
 watch it. ``cur_cache_victim_props`` watches the line state (``cur_cache_state``):
-its commit, fill, snoop and command inputs and its state flops.
+its commit, fill, snoop and command inputs, its state flops and the lines of its
+queued hits. The proof checks ``a_valid_by_fill`` and ``a_pin_limit`` on every
+line. Bound into a simulation, they look only at the lines written in the cycle
+before, because a command only clears bits, and so they cost no sweep of the
+lines in every cycle.
 ``cur_cache_fill_props`` watches the memory side, the commands and the snoop
 port of ``cur_cache``, keeps for each memory read the beats that a completed
 snoop or an invalidate has met since its AR left, and follows each memory beat

@@ -8,30 +8,31 @@
 
 // Line state: victims and the ways a fill may make valid
 module cur_cache_victim_props #(
-    parameter  int unsigned Sets   = 64,
-    parameter  int unsigned CountW = 7,
-    localparam int unsigned SetW   = $clog2(Sets)
+    parameter  int unsigned Sets     = 64,
+    parameter  int unsigned HitDepth = 64,
+    localparam int unsigned SetW     = $clog2(Sets)
 ) (
-    input logic                                      clk_i,
-    input logic                                      rst_ni,
-    input logic                                      commit_i,
-    input logic [              SetW-1:0]             commit_set_i,
-    input logic                                      alloc_i,
-    input logic [                   1:0]             alloc_way_i,
-    input logic                                      fill_i,
-    input logic [              SetW-1:0]             fill_set_i,
-    input logic [                   1:0]             fill_way_i,
-    input logic                                      fill_ok_i,
-    input logic                                      snoop_i,
-    input logic [              SetW-1:0]             snoop_set_i,
-    input logic [cur_pkg::CacheWays-1:0]             snoop_ways_i,
-    input logic                                      invalidate_i,
-    input logic [cur_pkg::CacheWays-1:0]             valid_q     [Sets],
-    input logic [cur_pkg::CacheWays-1:0]             valid_d     [Sets],
-    input logic [cur_pkg::CacheWays-1:0]             pending_q   [Sets],
-    input logic [cur_pkg::CacheWays-1:0]             drop_q      [Sets],
-    input logic [cur_pkg::CacheWays-1:0]             pinned_q    [Sets],
-    input logic [cur_pkg::CacheWays-1:0][CountW-1:0] count_q     [Sets]
+    input logic                                    clk_i,
+    input logic                                    rst_ni,
+    input logic                                    commit_i,
+    input logic [              SetW-1:0]           commit_set_i,
+    input logic                                    alloc_i,
+    input logic [                   1:0]           alloc_way_i,
+    input logic                                    fill_i,
+    input logic [              SetW-1:0]           fill_set_i,
+    input logic [                   1:0]           fill_way_i,
+    input logic                                    fill_ok_i,
+    input logic                                    snoop_i,
+    input logic [              SetW-1:0]           snoop_set_i,
+    input logic [cur_pkg::CacheWays-1:0]           snoop_ways_i,
+    input logic                                    invalidate_i,
+    input logic [cur_pkg::CacheWays-1:0]           valid_q     [Sets],
+    input logic [cur_pkg::CacheWays-1:0]           pending_q   [Sets],
+    input logic [cur_pkg::CacheWays-1:0]           drop_q      [Sets],
+    input logic [cur_pkg::CacheWays-1:0]           pinned_q    [Sets],
+    input logic [          HitDepth-1:0]           hit_live_q,
+    input logic [          HitDepth-1:0][SetW-1:0] hit_set_q,
+    input logic [          HitDepth-1:0][     1:0] hit_way_q
 );
 
   import cur_pkg::*;
@@ -39,25 +40,88 @@ module cur_cache_victim_props #(
   // An allocation takes a way that is neither pending nor pinned and has no queued hit
   logic p_victim_free;
 
-  assign p_victim_free = !(commit_i && alloc_i) ||
-      (!pending_q[commit_set_i][alloc_way_i] && !pinned_q[commit_set_i][alloc_way_i] &&
-       count_q[commit_set_i][alloc_way_i] == '0);
+  always_comb begin
+    p_victim_free = 1'b1;
+    if (commit_i && alloc_i) begin
+      if (pending_q[commit_set_i][alloc_way_i] || pinned_q[commit_set_i][alloc_way_i]) begin
+        p_victim_free = 1'b0;
+      end
+      for (int e = 0; e < HitDepth; e++) begin
+        if (hit_live_q[e] && hit_set_q[e] == commit_set_i && hit_way_q[e] == alloc_way_i) begin
+          p_victim_free = 1'b0;
+        end
+      end
+    end
+  end
 
-  // A line becomes valid only by an OKAY fill of its pending way that nothing has dropped
+  // Note whether the last cycle's fill could make its line valid, and the lines written then
+  logic                 fill_may_q;
+  logic [     SetW-1:0] fill_set_q;
+  logic [          1:0] fill_way_q;
+  logic                 fill_q;
+  logic                 snoop_q;
+  logic [     SetW-1:0] snoop_set_q;
+  logic [CacheWays-1:0] snoop_ways_q;
+  logic [CacheWays-1:0] snoop_valid_q;
+  logic                 fill_valid_q;
+  logic                 alloc_q;
+  logic [     SetW-1:0] alloc_set_q;
+  logic [          1:0] alloc_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_may_q <= 1'b0;
+      fill_q     <= 1'b0;
+      snoop_q    <= 1'b0;
+      alloc_q    <= 1'b0;
+    end else begin
+      fill_may_q <= fill_i && fill_ok_i && pending_q[fill_set_i][fill_way_i] &&
+          !drop_q[fill_set_i][fill_way_i] && !invalidate_i &&
+          !(snoop_i && snoop_set_i == fill_set_i && snoop_ways_i[fill_way_i]);
+      fill_q <= fill_i;
+      snoop_q <= snoop_i;
+      alloc_q <= commit_i && alloc_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fill_set_q    <= fill_set_i;
+    fill_way_q    <= fill_way_i;
+    fill_valid_q  <= valid_q[fill_set_i][fill_way_i];
+    snoop_set_q   <= snoop_set_i;
+    snoop_ways_q  <= snoop_ways_i;
+    snoop_valid_q <= valid_q[snoop_set_i];
+    alloc_set_q   <= commit_set_i;
+    alloc_way_q   <= alloc_way_i;
+  end
+
+  // Tell whether the last cycle's fill allowed a line to become valid
+  function automatic logic fill_made(logic [SetW-1:0] set, logic [1:0] way);
+    return fill_may_q && fill_set_q == set && fill_way_q == way;
+  endfunction
+
+  // A line becomes valid only by an OKAY fill of its pending way that nothing has dropped. The
+  // proof looks at every line. Simulation looks at the lines written in the last cycle, because a
+  // command only clears valid bits.
   logic p_valid_by_fill;
   logic p_pin_limit;
+
+`ifdef FORMAL
+  logic [CacheWays-1:0] valid_last_q[Sets];
+
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < Sets; s++) begin
+      valid_last_q[s] <= valid_q[s];
+    end
+  end
 
   always_comb begin
     p_valid_by_fill = 1'b1;
     p_pin_limit = 1'b1;
     for (int s = 0; s < Sets; s++) begin
       for (int w = 0; w < CacheWays; w++) begin
-        if (valid_d[s][w] && !valid_q[s][w]) begin
-          if (!(fill_i && fill_set_i == SetW'(s) && fill_way_i == 2'(w) && fill_ok_i &&
-                pending_q[s][w] && !drop_q[s][w] && !invalidate_i &&
-                !(snoop_i && snoop_set_i == SetW'(s) && snoop_ways_i[w]))) begin
-            p_valid_by_fill = 1'b0;
-          end
+        if (valid_q[s][w] && !valid_last_q[s][w] && !fill_made(SetW'(s), 2'(w))) begin
+          p_valid_by_fill = 1'b0;
         end
       end
       if (&pinned_q[s]) begin
@@ -65,6 +129,27 @@ module cur_cache_victim_props #(
       end
     end
   end
+`else
+  always_comb begin
+    p_valid_by_fill = 1'b1;
+    if (fill_q && valid_q[fill_set_q][fill_way_q] && !fill_valid_q && !fill_made(
+            fill_set_q, fill_way_q
+        )) begin
+      p_valid_by_fill = 1'b0;
+    end
+    if (alloc_q && valid_q[alloc_set_q][alloc_way_q]) begin
+      p_valid_by_fill = 1'b0;
+    end
+    for (int w = 0; w < CacheWays; w++) begin
+      if (snoop_q && snoop_ways_q[w] && valid_q[snoop_set_q][w] && !snoop_valid_q[w] && !fill_made(
+              snoop_set_q, 2'(w)
+          )) begin
+        p_valid_by_fill = 1'b0;
+      end
+    end
+    p_pin_limit = !(alloc_q && &pinned_q[alloc_set_q]);
+  end
+`endif
 
 `ifdef FORMAL
   always @(posedge clk_i) begin
@@ -372,8 +457,8 @@ module cur_cache_victim_formal #(
   );
 
   cur_cache_victim_props #(
-      .Sets  (Sets),
-      .CountW($clog2(64 + 1))
+      .Sets    (Sets),
+      .HitDepth(64)
   ) u_victim_props (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -390,11 +475,12 @@ module cur_cache_victim_formal #(
       .snoop_ways_i(u_cache.g_cache.snoop_ways),
       .invalidate_i(cmd_i.invalidate),
       .valid_q     (u_cache.g_cache.u_state.valid_q),
-      .valid_d     (u_cache.g_cache.u_state.valid_d),
       .pending_q   (u_cache.g_cache.u_state.pending_q),
       .drop_q      (u_cache.g_cache.u_state.drop_q),
       .pinned_q    (u_cache.g_cache.u_state.pinned_q),
-      .count_q     (u_cache.g_cache.u_state.count_q)
+      .hit_live_q  (u_cache.g_cache.u_state.hit_live_q),
+      .hit_set_q   (u_cache.g_cache.u_state.hit_set_q),
+      .hit_way_q   (u_cache.g_cache.u_state.hit_way_q)
   );
 
   cur_cache_fill_props #(
