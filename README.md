@@ -127,8 +127,9 @@ step, and their versions, are listed in `tools/`.
 
 Both were measured on a fresh clone with an empty `HOME`, on the tree of release 1.0, before
 the hot-row cache. The 2-core run lacked only the cycle watchdog of the three update
-arithmetic testbenches. Both ended with 111 passed, 0 failed. The cache makes every simulation
-of a build with cache lines slower, even with the cache disabled, and adds 15 top-level tests,
+arithmetic testbenches. Both ended with 111 passed, 0 failed. The cache made every simulation
+of a build with cache lines slower, even with the cache disabled (see Hot-row cache line
+state for the time after the line state was reworked), and adds 15 top-level tests,
 a unit test, three proof tasks and four coverage runs. No complete run of `.ci/run` on this
 tree has been timed to its end. One run on 8 cores, started on a fresh clone with an empty
 `HOME` while synthesis and other simulations loaded the machine, finished lint and elaboration
@@ -209,6 +210,52 @@ the splitter did not change. The default training build and the reduced builds h
 synthesized with the cache, because their runs would not have ended in the time left. The
 update unit still adds the table base to its row product in one 64-bit add (`row_addr_q`),
 the pattern that the gather unit missed with. No synthesis warning is reported.
+
+### Hot-row cache line state
+
+The line state of each cache (`cur_cache_state`) holds four bits a line (valid, pending, drop
+and pinned) and three pseudo-LRU bits a set. In each cycle it works out and writes only the
+lines that the cycle names: the allocated line, the filled line and the snooped ways of one set.
+Each of them takes in every other event of the cycle on the same line, so two writes of one line
+agree. Only the invalidate and unpin commands, and clearing the enable, act on every line at
+once.
+
+The hits waiting to read each line are not counted per line. The line state keeps the set and
+way of every queued hit in a ring of 64 entries in hit order, and a way is busy while a live
+entry names it. The hit queue's credits hold at most 64 hits at once, so 64 compares with the
+looked-up set cost far less than a counter and its adder on each of 1,024 lines. Releases come
+in hit order, so each one retires the oldest entry (`a_release_counted`). The lookup sees an
+entry from the cycle after its hit's commit, as it saw the count, and adds the last commit
+itself.
+
+| Array | Bits at 256, 1,024 and 4,096 lines | Held in | Reason |
+|---|---|---|---|
+| valid, pending, drop, pinned | 256, 1,024 and 4,096 each | flops | the commands clear every line in one cycle, and the lookup reads a set in the cycle it asks |
+| pseudo-LRU | 192, 768 and 3,072 | flops | the lookup reads a set in the cycle it asks |
+| lines of queued hits | 512, 640 and 768 | flops | every entry is compared with the looked-up set at once |
+
+No array of the line state is over 4,096 bits, so none goes behind the RAM wrappers.
+
+The table gives the cache before and after this change. Cells and registers come from the
+FLOW-040 line of the synthesis log (`build/pnr/cur_unit_<unit>/synth/synth.log`). The test
+`sum_random_a` runs the default build with the cache disabled, on the second of two runs, so
+its simulation image was compiled before and the time holds the simulation and the reference
+model. Its times were taken on a machine loaded by other work, so each pair was run back to
+back. On a quiet machine the run took 32.2 s and 38.0 s of processor time before the change,
+and it has not been timed on a quiet machine after it.
+
+| Measure | Before | After | Command |
+|---|---|---|---|
+| Cache of the reduced build, 256 lines: cells, registers | 139,995, 38,973 | 125,925, 37,769 | `make pnr-synth PNR_UNIT=cache` |
+| Cache of the default build, 1,024 lines: cells, registers | 87,814, 21,096 | 75,761, 14,644 | `make pnr-synth PNR_UNIT=cache_default` |
+| `sum_random_a`, default build, cache disabled: wall, processor (user and system), first pair | 226.6 s, 47.1 s | 110.0 s, 21.7 s | `/usr/bin/time -v build/venv/bin/python dv/run_tests.py --no-unit --only sum_random_a --build default --jobs 1` |
+| The same, second pair | 240.8 s, 83.6 s | 218.2 s, 46.7 s | as above |
+
+The clock of 1,739 ps is met before and after, with 4 and 5 ps to spare in the reduced build
+and 27 and 37 ps in the default build. The latest paths of both builds ran into the queued-hit
+counts before. The default build's now runs in the data path's decision queue, and the reduced
+build's into the pinned bits of an allocated line. The cache of the default build is synthesized from
+`syn/units/cur_unit_cache_default.sv`, which is not laid out.
 
 ### Backward rate
 
