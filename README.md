@@ -238,18 +238,17 @@ No array of the line state is over 4,096 bits, so none goes behind the RAM wrapp
 
 The table gives the cache before and after this change. Cells and registers come from the
 FLOW-040 line of the synthesis log (`build/pnr/cur_unit_<unit>/synth/synth.log`). The test
-`sum_random_a` runs the default build with the cache disabled, on the second of two runs, so
-its simulation image was compiled before and the time holds the simulation and the reference
-model. Its times were taken on a machine loaded by other work, so each pair was run back to
-back. On a quiet machine the run took 32.2 s and 38.0 s of processor time before the change,
+`sum_random_a` runs the default build with the cache disabled. Its simulation image was compiled
+by an earlier run, so the times hold the simulation and the reference model. Its times were taken on a machine loaded by other work (a load average of 33 to 40 on 8
+cores), so each pair was run back to back. On a quiet machine the run took 32.2 s and 38.0 s of processor time before the change,
 and it has not been timed on a quiet machine after it.
 
 | Measure | Before | After | Command |
 |---|---|---|---|
 | Cache of the reduced build, 256 lines: cells, registers | 139,995, 38,973 | 125,925, 37,769 | `make pnr-synth PNR_UNIT=cache` |
 | Cache of the default build, 1,024 lines: cells, registers | 87,814, 21,096 | 75,761, 14,644 | `make pnr-synth PNR_UNIT=cache_default` |
-| `sum_random_a`, default build, cache disabled: wall, processor (user and system), first pair | 226.6 s, 47.1 s | 110.0 s, 21.7 s | `/usr/bin/time -v build/venv/bin/python dv/run_tests.py --no-unit --only sum_random_a --build default --jobs 1` |
-| The same, second pair | 240.8 s, 83.6 s | 218.2 s, 46.7 s | as above |
+| `sum_random_a`, default build, cache disabled: wall time, median of five pairs (range) | 140.6 s (86.4 to 240.8) | 49.7 s (36.5 to 218.2) | `/usr/bin/time -v build/venv/bin/python dv/run_tests.py --no-unit --only sum_random_a --build default --jobs 1` |
+| The same: processor time (user and system), median of five pairs (range) | 83.7 s (47.1 to 87.2) | 34.9 s (21.7 to 46.7) | as above |
 
 The clock of 1,739 ps is met before and after, with 4 and 5 ps to spare in the reduced build
 and 27 and 37 ps in the default build. The latest paths of both builds ran into the queued-hit
