@@ -239,9 +239,10 @@ No array of the line state is over 4,096 bits, so none goes behind the RAM wrapp
 The table gives the cache before and after this change. Cells and registers come from the
 FLOW-040 line of the synthesis log (`build/pnr/cur_unit_<unit>/synth/synth.log`). The test
 `sum_random_a` runs the default build with the cache disabled. Its simulation image was compiled
-by an earlier run, so the times hold the simulation and the reference model. Its times were taken on a machine loaded by other work (a load average of 33 to 40 on 8
-cores), so each pair was run back to back. On a quiet machine the run took 32.2 s and 38.0 s of processor time before the change,
-and it has not been timed on a quiet machine after it.
+by an earlier run, so the times hold the simulation and the reference model. Its times were
+taken on a machine loaded by other work (a load average of 33 to 40 on 8 cores), so each pair
+was run back to back. On a quiet machine the run took 32.2 s and 38.0 s of processor time before
+the change, and it has not been timed on a quiet machine after it.
 
 | Measure | Before | After | Command |
 |---|---|---|---|
@@ -250,11 +251,11 @@ and it has not been timed on a quiet machine after it.
 | `sum_random_a`, default build, cache disabled: wall time, median of five pairs (range) | 140.6 s (86.4 to 240.8) | 49.7 s (36.5 to 218.2) | `/usr/bin/time -v build/venv/bin/python dv/run_tests.py --no-unit --only sum_random_a --build default --jobs 1` |
 | The same: processor time (user and system), median of five pairs (range) | 83.7 s (47.1 to 87.2) | 34.9 s (21.7 to 46.7) | as above |
 
-The clock of 1,739 ps is met before and after, with 4 and 5 ps to spare in the reduced build
-and 27 and 37 ps in the default build. The latest paths of both builds ran into the queued-hit
+The clock of 1,739 ps is met before and after, with 4 and 5 ps to spare in the reduced build and
+27 and 37 ps in the default build. The latest paths of both builds ran into the queued-hit
 counts before. The default build's now runs in the data path's decision queue, and the reduced
-build's into the pinned bits of an allocated line. The cache of the default build is synthesized from
-`syn/units/cur_unit_cache_default.sv`, which is not laid out.
+build's into the pinned bits of an allocated line. The cache of the default build is synthesized
+from `syn/units/cur_unit_cache_default.sv`, which is not laid out.
 
 ### Backward rate
 
