@@ -86,6 +86,7 @@ module cur_cache #(
     logic                    decision_miss;
     logic    [   CountW-1:0] decision_count;
     logic                    entry_done;
+    logic                    record_open;
     logic                    record_write;
     logic    [   RowIdW-1:0] record_id;
     logic    [  RecordW-1:0] record;
@@ -148,6 +149,7 @@ module cur_cache #(
         .decision_miss_o   (decision_miss),
         .decision_count_o  (decision_count),
         .entry_done_i      (entry_done),
+        .record_open_o     (record_open),
         .record_write_o    (record_write),
         .record_id_o       (record_id),
         .record_o          (record),
@@ -260,6 +262,7 @@ module cur_cache #(
         .decision_miss_i (decision_miss),
         .decision_count_i(decision_count),
         .entry_done_o    (entry_done),
+        .record_open_i   (record_open),
         .record_write_i  (record_write),
         .record_id_i     (record_id),
         .record_i        (record),

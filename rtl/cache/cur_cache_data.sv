@@ -21,6 +21,7 @@ module cur_cache_data #(
     input  logic            [         CountW-1:0] decision_count_i,
     output logic                                  entry_done_o,
     // record of each read sent to memory
+    input  logic                                  record_open_i,
     input  logic                                  record_write_i,
     input  logic            [cur_pkg::RowIdW-1:0] record_id_i,
     input  logic            [        RecordW-1:0] record_i,
@@ -128,6 +129,7 @@ module cur_cache_data #(
 
   logic             hit_ready;
   logic             release_ready;
+  logic             beat_held;
   logic             hit_grant;
   logic             mem_grant;
   logic             hit_turn;
@@ -136,7 +138,7 @@ module cur_cache_data #(
   assign hit_ready     = entry_valid && decision_valid && !decision_head.miss;
   assign release_ready = entry_valid && decision_valid && decision_head.miss;
   assign hit_turn      = hit_ready && hit_wait_q == WaitW'(HitPatience);
-  assign mem_r_ready_o = rst_ni && !hit_turn;
+  assign mem_r_ready_o = rst_ni && !hit_turn && !beat_held;
   assign mem_grant     = mem_r_valid_i && mem_r_ready_o;
   assign hit_grant     = hit_ready && !mem_grant;
   assign entry_pop     = hit_grant || release_ready;
@@ -156,6 +158,25 @@ module cur_cache_data #(
         popped_q <= '0;
       end else if (entry_pop) begin
         popped_q <= popped_q + CountW'(1);
+      end
+    end
+  end
+
+  // Hold the beats of reads that went to memory before their record was written. The check
+  // takes the beat's ID straight from the port, which a 256-way select of flops allows.
+  logic [Ids-1:0] open_q;
+
+  assign beat_held = mem_r_valid_i && open_q[mem_r_i.id];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else begin
+      if (record_open_i) begin
+        open_q[record_id_i] <= 1'b1;
+      end
+      if (record_write_i) begin
+        open_q[record_id_i] <= 1'b0;
       end
     end
   end
@@ -349,8 +370,33 @@ module cur_cache_data #(
   ));
 
   a_mem_r_fair :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hit_turn |=> !hit_turn);
+
+  a_open_then_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(record_open_i && record_write_i));
+
+  // A memory beat is used only while its read's record is written and its last beat not taken
+  logic [Ids-1:0] recorded_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recorded_q <= '0;
+    end else begin
+      if (mem_grant && mem_r_i.last) begin
+        recorded_q[mem_r_i.id] <= 1'b0;
+      end
+      if (record_write_i) begin
+        recorded_q[record_id_i] <= 1'b1;
+      end
+    end
+  end
+
+  a_record_before_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mem_grant |-> recorded_q[mem_r_i.id]);
+
+  a_record_not_reused :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mem_r_valid_i && !mem_r_ready_o |=> mem_r_ready_o);
+      record_write_i |-> !recorded_q[record_id_i]);
 
   a_hit_wait_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

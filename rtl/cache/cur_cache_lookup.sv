@@ -63,6 +63,7 @@ module cur_cache_lookup #(
     output logic                 [         CountW-1:0] decision_count_o,
     input  logic                                       entry_done_i,
     // record of a read sent to memory, for its beats
+    output logic                                       record_open_o,
     output logic                                       record_write_o,
     output logic                 [cur_pkg::RowIdW-1:0] record_id_o,
     output logic                 [        RecordW-1:0] record_o,
@@ -549,17 +550,23 @@ module cur_cache_lookup #(
     end
   end
 
-  // Send a missing or passed burst to memory at its last line
+  // Send a passed burst to memory, and a missing one at its first line that is not valid
   row_ar_t mem_ar_in;
   logic    mem_ar_push;
   logic    mem_ar_in_ready;
   logic    hit_done;
+  logic    first_miss;
 
   assign burst_pop      = l3_q.valid && l3_q.last;
   assign hit_done       = burst_pop && l3_q.lookup && burst_hit;
-  assign mem_ar_push    = burst_pop && !hit_done;
+  assign first_miss     = commit_valid && hit_so_far && !line_hit;
+  assign mem_ar_push    = (l3_q.valid && !l3_q.lookup) || first_miss;
   assign mem_ar_in      = burst_head.ar;
-  assign record_write_o = mem_ar_push;
+
+  // Write the record at the last line. A read that left before it keeps its beats waiting at the
+  // port until then, because the ways of its later lines are still being chosen.
+  assign record_open_o  = mem_ar_push && !burst_pop;
+  assign record_write_o = burst_pop && !hit_done;
   assign record_id_o    = burst_head.ar.id;
   assign record_o       = {burst_head.lookup, burst_head.ar.addr[6+:SetW], ways};
 
@@ -652,6 +659,27 @@ module cur_cache_lookup #(
 
   a_mem_ar_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mem_ar_push |-> mem_ar_in_ready);
+
+  // Every read that is not a hit goes to memory exactly once, no later than its record
+  logic ar_sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_sent_q <= 1'b0;
+    end else if (l3_q.valid) begin
+      ar_sent_q <= !l3_q.last && (ar_sent_q || mem_ar_push);
+    end
+  end
+
+  a_one_ar :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mem_ar_push |-> !ar_sent_q);
+
+  a_ar_before_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      record_write_o |-> ar_sent_q || mem_ar_push);
+
+  a_hit_sent_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hit_done |-> !ar_sent_q && !mem_ar_push);
 
   a_burst_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
