@@ -16,6 +16,9 @@ module tb_cache #(
   localparam int unsigned StarveCycles = 256;
   localparam int unsigned CrowdReads = 48;
 
+  // Cycles past its last line by which a read's lookup is surely over
+  localparam int unsigned LookupSlack = 8;
+
   localparam int ExpectAny = 0;
   localparam int ExpectHit = 1;
   localparam int ExpectMiss = 2;
@@ -170,6 +173,7 @@ module tb_cache #(
   int              scenario_mem_stall;
   int              scenario_stale_fills;
   int              scenario_hit_gap;
+  int              scenario_early_ars;
   int              mem_stall_run;
 
   // Report a failed check
@@ -509,15 +513,9 @@ module tb_cache #(
                  reads[h].len
                  ));
           end
-          if (reads[h].lookup && reads[h].enabled && cycle - reads[h].accepted < reads[h].len) begin
-            fail($sformatf(
-                 "read id %0d of %0d lines reached memory %0d cycles after its AR",
-                 id,
-                 reads[h].len + 1,
-                 cycle - reads[h].accepted
-                 ));
-          end
           reads[h].to_memory = 1'b1;
+          if (reads[h].lookup && reads[h].enabled && cycle - reads[h].accepted <= reads[h].len)
+            scenario_early_ars++;
         end
         b.id   = id;
         b.line = mem_req.ar.addr >> 6;
@@ -528,9 +526,21 @@ module tb_cache #(
         bursts.push_back(b);
       end
 
-      // Record a memory beat taken by the cache
+      // Record a memory beat taken by the cache, which must wait for the read's whole lookup
       if (mem_rsp.r_valid && mem_req.r_ready) begin
         mem_r_taken = 1'b1;
+        if (read_of_id.exists(mem_rsp.r.id)) begin
+          int h;
+          h = read_of_id[mem_rsp.r.id];
+          if (reads[h].lookup && reads[h].enabled && cycle - reads[h].accepted <= reads[h].len) begin
+            fail($sformatf(
+                 "memory beat of read id %0d of %0d lines taken %0d cycles after its AR",
+                 mem_rsp.r.id,
+                 reads[h].len + 1,
+                 cycle - reads[h].accepted
+                 ));
+          end
+        end
         sent[mem_rsp.r.id].push_back(mem_rsp.r);
         if (mark_read >= 0 && mark_cycle < 0 && read_of_id.exists(
                 mem_rsp.r.id
@@ -812,6 +822,7 @@ module tb_cache #(
     scenario_mem_stall = 0;
     scenario_stale_fills = 0;
     scenario_hit_gap = 0;
+    scenario_early_ars = 0;
     mem_stall_run = 0;
     mark_read = -1;
     mark_cycle = -1;
@@ -835,6 +846,8 @@ module tb_cache #(
     $display("%s: longest wait of a memory beat %0d cycles, longest gap in a hit read %0d cycles",
              scenario, scenario_mem_stall, scenario_hit_gap);
     $display("%s: %0d memory beats older than a completed write", scenario, scenario_stale_fills);
+    $display("%s: %0d reads at memory before the end of their lookup", scenario,
+             scenario_early_ars);
     if (scenario_errors == 0) $display("%s: PASS", scenario);
     else $display("%s: FAIL, %0d errors", scenario, scenario_errors);
   endtask
@@ -869,6 +882,17 @@ module tb_cache #(
     foreach (handles[k]) reads[handles[k]].hold = 1'b0;
   endtask
 
+  // Hold the beats of possible misses at the memory until their lookups are over, as a memory
+  // slower than the lookup would. A beat waiting at the port for its lookup would otherwise let
+  // the queued hits drain first.
+  task automatic release_after_lookup(ref int handles[$]);
+    foreach (handles[k]) begin
+      while (!reads[handles[k]].to_memory && !reads[handles[k]].done) @(negedge clk);
+      repeat (reads[handles[k]].len + LookupSlack) @(negedge clk);
+      reads[handles[k]].hold = 1'b0;
+    end
+  endtask
+
   // Catches a way reused while hit reads of it are still queued: the queued hit then returns the
   // new line's data, which the data check sees as the wrong line. Also catches a pinned line
   // evicted by unpinned traffic, which then misses.
@@ -877,6 +901,7 @@ module tb_cache #(
     int              filler           [$];
     int              held             [$];
     int              row_b_read;
+    int              row_b_held       [$];
     int              pinned_late;
     int              invalidated_late;
     start_scenario("cache_unit_queued_hit_pinned");
@@ -920,12 +945,15 @@ module tb_cache #(
       read_now(row_a, PageLines - 1, ExpectHit);
       crowd_memory(region(5) + round * CrowdReads * PageLines, filler);
       void'(push_read(row_a, PageLines - 1, ExpectHit));
-      mark(row_a, push_read(row_b, PageLines - 1, ExpectMiss));
+      held.delete();
+      held.push_back(push_read(row_b, PageLines - 1, ExpectMiss, 1'b1, 1'b1, -1, 1'b1));
+      mark(row_a, held[0]);
 
       // Queue more hits behind the miss; row A may since have lost sets to row B
       for (int w = 0; w < 3; w++)
       void'(push_read(window + w * Sets + page * PageLines, PageLines - 1, ExpectHit));
-      void'(push_read(row_a, PageLines - 1));
+      held.push_back(push_read(row_a, PageLines - 1, ExpectAny, 1'b1, 1'b1, -1, 1'b1));
+      release_after_lookup(held);
       wait_idle();
       $display("%s: round %0d, %0d hit beats of row A after row B's first fill", scenario, round,
                marked_beats);
@@ -963,7 +991,7 @@ module tb_cache #(
 
       // Invalidate or snoop row A while its hits are queued and row B is looked up
       for (int k = 0; k < 2; k++) void'(push_read(row_a, PageLines - 1));
-      row_b_read = push_read(row_b, PageLines - 1, ExpectMiss);
+      row_b_read = push_read(row_b, PageLines - 1, ExpectMiss, 1'b1, 1'b1, -1, 1'b1);
       while (reads[row_b_read].accepted < 0) @(negedge clk);
       mark(row_a, row_b_read);
       repeat ($urandom_range(48, 0)) @(negedge clk);
@@ -973,6 +1001,9 @@ module tb_cache #(
         write_lines(row_a, PageLines - 1);
         while (write_queue.size() != 0 || snoop_busy) @(negedge clk);
       end
+      row_b_held.delete();
+      row_b_held.push_back(row_b_read);
+      release_after_lookup(row_b_held);
 
       // Count only hit beats after both the drop and row B's first fill
       if (mark_cycle >= 0) begin
@@ -1498,9 +1529,8 @@ module tb_cache #(
     end_scenario();
   endtask
 
-  // A snoop during a long burst's lookup, before its AR leaves, of a line the burst has not yet
-  // looked up; the memory read must come after the line's lookup, so the line is new or dropped.
-  // The monitor fails a looked-up miss whose AR leaves before its last line can be looked up.
+  // A snoop during a long burst's lookup of a line the burst has not yet looked up. The line
+  // must end up new or dropped, whichever side of the write the memory read fell.
   task automatic scenario_cex_memory_before_lookup();
     start_scenario("cache_unit_cex_memory_before_lookup");
     mem_ar_ready_pct = 100;
@@ -1524,10 +1554,45 @@ module tb_cache #(
     end_scenario();
   endtask
 
+  // A snoop or an invalidate of a line of a miss that has already gone to memory, before the
+  // lookup reaches the line. Memory read the line before the write, so the line must be allocated
+  // dropped or not at all, and its next read must miss. The lines before it fill as usual.
+  task automatic scenario_cex_snoop_before_lookup();
+    int stale_before;
+    start_scenario("cache_unit_cex_snoop_before_lookup");
+    ar_gap_pct = 0;
+    mem_ar_ready_pct = 100;
+    stale_before = scenario_stale_fills;
+    for (int round = 0; round < 48; round++) begin
+      longint unsigned base;
+      longint unsigned line;
+      int              handle;
+      base   = region(2) + round * PageLines;
+      line   = base + 16 + (round * 7) % (PageLines - 18);
+      handle = push_read(base, PageLines - 1, ExpectMiss);
+      wait_memory(handle);
+      if (round % 4 == 3) begin
+        generation++;
+        pulse(1'b1, 1'b0, 1'b0);
+      end else begin
+        write_lines(line, round % 3);
+      end
+      wait_idle();
+      read_now(line, 0, ExpectMiss);
+      if (round % 4 != 3) read_now(base, int'(line - base) - 1, ExpectHit);
+    end
+    $display("%s: %0d memory beats older than a completed write", scenario,
+             scenario_stale_fills - stale_before);
+    if (scenario_stale_fills == stale_before) fail("no fill was older than a completed write");
+    if (scenario_early_ars == 0) fail("no read reached memory before the end of its lookup");
+    end_scenario();
+  endtask
+
   // Hits wait on the fourth way of pinned sets while a miss of those sets needs a way; the miss
   // must not take it
   task automatic scenario_cex_queued_hit_victim();
     int filler[$];
+    int held  [$];
     int late;
     start_scenario("cache_unit_cex_queued_hit_victim");
     late = 0;
@@ -1541,8 +1606,12 @@ module tb_cache #(
       read_now(row_a, PageLines - 1, ExpectHit);
       crowd_memory(region(5) + round * CrowdReads * PageLines, filler);
       void'(push_read(row_a, PageLines - 1, ExpectHit));
-      mark(row_a, push_read(row_b, PageLines - 1, ExpectMiss));
-      for (int k = 0; k < 2; k++) void'(push_read(row_a, PageLines - 1));
+      held.delete();
+      held.push_back(push_read(row_b, PageLines - 1, ExpectMiss, 1'b1, 1'b1, -1, 1'b1));
+      mark(row_a, held[0]);
+      for (int k = 0; k < 2; k++)
+      held.push_back(push_read(row_a, PageLines - 1, ExpectAny, 1'b1, 1'b1, -1, 1'b1));
+      release_after_lookup(held);
       wait_idle();
       $display("%s: round %0d, %0d hit beats of row A after row B's first fill", scenario, round,
                marked_beats);
@@ -1802,6 +1871,38 @@ module tb_cache #(
     end_scenario();
   endtask
 
+  // A memory that answers faster than the lookup. A page read leaves at its first line that is
+  // not valid, and its beats must wait at the port until its last line is looked up, so that
+  // each beat fills the way its line was given or none. The pages have absent lines first, last
+  // or throughout, and are read again to check what was filled.
+  task automatic scenario_r_hold();
+    start_scenario("cache_unit_r_hold");
+    ar_gap_pct = 0;
+    mem_ar_ready_pct = 100;
+    mem_r_gap_pct = 0;
+    mem_latency_min = 0;
+    mem_latency_max = 2;
+    for (int round = 0; round < 48; round++) begin
+      longint unsigned base;
+      int              split;
+      base  = region(2) + round * PageLines;
+      split = $urandom_range(PageLines - 1, 1);
+      case (round % 3)
+        1: read_now(base + split, PageLines - 1 - split, ExpectMiss);
+        2: read_now(base, split - 1, ExpectMiss);
+        default: ;
+      endcase
+      void'(push_read(base, PageLines - 1, ExpectMiss));
+      void'(push_read(region(3) + round, 0, ExpectMiss));
+      wait_idle();
+      read_now(base, PageLines - 1, ExpectHit);
+    end
+    $display("%s: longest RREADY hold %0d cycles", scenario, scenario_mem_stall);
+    if (scenario_early_ars == 0) fail("no read reached memory before the end of its lookup");
+    if (scenario_mem_stall < PageLines / 2) fail("no memory beat was held for the lookup");
+    end_scenario();
+  endtask
+
   // A scenario runs when named in the comma-separated list, under all, or under cex when it
   // replays a counterexample
   function automatic bit selected(string which, string name);
@@ -1844,9 +1945,11 @@ module tb_cache #(
     if (selected(which, "snoop")) scenario_snoop();
     if (selected(which, "commands")) scenario_commands();
     if (selected(which, "random")) scenario_random(count);
+    if (selected(which, "r_hold")) scenario_r_hold();
     if (selected(which, "cex_fill_owner")) scenario_cex_fill_owner();
     if (selected(which, "cex_snoop_at_response")) scenario_cex_snoop_at_response();
     if (selected(which, "cex_memory_before_lookup")) scenario_cex_memory_before_lookup();
+    if (selected(which, "cex_snoop_before_lookup")) scenario_cex_snoop_before_lookup();
     if (selected(which, "cex_queued_hit_invalidated")) scenario_cex_queued_hit_invalidated();
     if (selected(which, "cex_queued_hit_victim")) scenario_cex_queued_hit_victim();
     if (selected(which, "cex_forwarding")) scenario_cex_forwarding();

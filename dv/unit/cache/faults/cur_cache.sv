@@ -1,7 +1,8 @@
 // Behavioural hot-row cache with deliberate test bugs
 
 // This model stands in for the RTL in dv/unit/cache/faults/run.sh only. It is untimed beyond one
-// line a cycle, gives memory beats the R path first as the RTL does, and is never synthesized or
+// line a cycle, sends a miss at its first line that is not valid and holds its beats until its
+// lookup is over, gives memory beats the R path first as the RTL does, and is never synthesized or
 // part of a build. Each FAULT_ define is a deliberate test bug, planted only to show that the
 // scenarios of the cache unit testbench can fail. None describes a fault of the RTL. The bugs:
 //   FAULT_QUEUED         a valid way with hits waiting to read it can be a victim
@@ -9,7 +10,8 @@
 //   FAULT_PENDING_VICTIM a pending way can be a victim
 //   FAULT_LATE_HIT       a hit's pseudo-LRU update and wait count reach later lookups late
 //   FAULT_PIPELINE       snoops and invalidates skip allocations for six cycles
-//   FAULT_EARLY_AR       a miss goes to memory at acceptance, before its lookup
+//   FAULT_LOOKUP_DROP    snoops and invalidates skip lines that a read has not yet looked up
+//   FAULT_NO_HOLD        memory beats are taken while their read is still being looked up
 //   FAULT_DROP           the owner's fill of a dropped line validates it
 //   FAULT_PIN_LIMIT      all four ways of a set can be pinned
 //   FAULT_SNOOP_VALID    a snoop leaves valid lines valid
@@ -69,6 +71,7 @@ module cur_cache #(
     cache_ar_t side;
     int        left;
     bit        sent;
+    bit [63:0] snooped;
   } lookup_t;
 
   // Hit beat waiting for its data read
@@ -93,6 +96,7 @@ module cur_cache #(
     longint unsigned tag;
     int              id;
     bit              pin;
+    bit              drop;
     int              delay;
   } alloc_t;
 
@@ -129,6 +133,13 @@ module cur_cache #(
   // Drive both buses; update is read so that the block wakes when the queues change, since a
   // queue's size does not wake an always block in every simulator
   always @* begin
+    bit held;
+    held = 1'b0;
+`ifndef FAULT_NO_HOLD
+    foreach (lookups[k]) begin
+      if (mem_rsp_i.r_valid && lookups[k].sent && lookups[k].ar.id == mem_rsp_i.r.id) held = 1'b1;
+    end
+`endif
     rob_rsp_o = '0;
     mem_req_o = '0;
     rob_rsp_o.ar_ready = update >= 0 && lookups.size() < 2;
@@ -137,14 +148,14 @@ module cur_cache #(
 `ifdef FAULT_PRIORITY
     if (hits.size() != 0) begin
 `else
-    if (hits.size() != 0 && (hit_wait >= HitWait || !mem_rsp_i.r_valid)) begin
+    if (hits.size() != 0 && (hit_wait >= HitWait || !mem_rsp_i.r_valid || held)) begin
 `endif
       rob_rsp_o.r_valid = 1'b1;
       rob_rsp_o.r.id = RowIdW'(hits[0].id);
       rob_rsp_o.r.data = data[hits[0].set][hits[0].way];
       rob_rsp_o.r.resp = AxiRespOkay;
       rob_rsp_o.r.last = hits[0].last;
-    end else begin
+    end else if (!held) begin
       mem_req_o.r_ready = 1'b1;
       rob_rsp_o.r_valid = mem_rsp_i.r_valid;
       rob_rsp_o.r = mem_rsp_i.r;
@@ -226,7 +237,7 @@ module cur_cache #(
   function automatic void apply_alloc(alloc_t a);
     valid[a.set][a.way] = 1'b0;
     pending[a.set][a.way] = 1'b1;
-    drop[a.set][a.way] = 1'b0;
+    drop[a.set][a.way] = a.drop;
     reserved[a.set][a.way] = 1'b0;
     tag[a.set][a.way] = a.tag;
     owner[a.set][a.way] = a.id;
@@ -305,6 +316,7 @@ module cur_cache #(
       a.way = w;
       a.tag = line;
       a.id  = read.ar.id;
+      a.drop = read.snooped[k];
 `ifdef FAULT_PIN_LIMIT
       a.pin = in_window(line);
 `else
@@ -387,7 +399,7 @@ module cur_cache #(
         counters.hits++;
 `endif
         hit_wait = 0;
-      end else if (mem_rsp_i.r_valid) begin
+      end else if (mem_rsp_i.r_valid && mem_req_o.r_ready) begin
         fill(mem_rsp_i.r);
         if (hits.size() != 0) hit_wait++;
       end
@@ -424,6 +436,13 @@ module cur_cache #(
           longint unsigned line;
           int              w;
           line = snoop_i.line + k;
+`ifndef FAULT_LOOKUP_DROP
+          foreach (lookups[r]) begin
+            longint unsigned first;
+            first = lookups[r].ar.addr >> 6;
+            if (line >= first && line <= first + lookups[r].ar.len) lookups[r].snooped[line-first] = 1'b1;
+          end
+`endif
           w = find(line % Sets, line);
           if (w >= 0 && immune[line%Sets][w] == 0) begin
 `ifndef FAULT_SNOOP_VALID
@@ -446,6 +465,18 @@ module cur_cache #(
 `endif
       end
 
+      // Send a miss at its first line that is not valid
+      if (lookups.size() != 0 && !lookups[0].sent && ctrl_i.enable && lookups[0].side.lookup) begin
+        longint unsigned line;
+        int              w;
+        line = (lookups[0].ar.addr >> 6) + lookups[0].ar.len + 1 - lookups[0].left;
+        w = find(line % Sets, line);
+        if (w < 0 || !valid[line%Sets][w]) begin
+          lookups[0].sent = 1'b1;
+          misses.push_back(lookups[0].ar);
+        end
+      end
+
       // Look up the oldest read when its lines have taken their cycles
       if (lookups.size() != 0) lookups[0].left = lookups[0].left - 1;
       if (lookups.size() != 0 && lookups[0].left <= 0) look_up(lookups.pop_front());
@@ -457,18 +488,7 @@ module cur_cache #(
         read.side = rob_ar_side_i;
         read.left = rob_req_i.ar.len + 1;
         read.sent = 1'b0;
-`ifdef FAULT_EARLY_AR
-        if (ctrl_i.enable && rob_ar_side_i.lookup) begin
-          for (int k = 0; k <= read.ar.len; k++) begin
-            longint unsigned line;
-            int              w;
-            line = (read.ar.addr >> 6) + k;
-            w = find(line % Sets, line);
-            if (w < 0 || !valid[line%Sets][w]) read.sent = 1'b1;
-          end
-          if (read.sent) misses.push_back(read.ar);
-        end
-`endif
+        read.snooped = '0;
         lookups.push_back(read);
       end
 
@@ -481,6 +501,9 @@ module cur_cache #(
             if (pending[s][w]) drop[s][w] = 1'b1;
           end
         end
+`ifndef FAULT_LOOKUP_DROP
+        foreach (lookups[r]) lookups[r].snooped = '1;
+`endif
       end
 `endif
 `ifndef FAULT_UNPIN
