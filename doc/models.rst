@@ -48,15 +48,18 @@ properties instead. A cover that is never reached is an error too.
      - 160 to 163 s
      - pass
    * - ``cache.m``
-     - 1,060,478
-     - 6,349,516
-     - 95 to 185 s
+     - 1,477,371
+     - 9,166,300
+     - 158 to 393 s
      - pass
 
-The times are the range of two runs, three for the cache model, on an
-eight-core machine that was shared with other work. The hazard and cache models spend most of their time proving
-their liveness properties. A state of the cache model takes 105 bits after
-symmetry reduction over ways, addresses and read IDs.
+The times are the range of two runs on an eight-core machine that was shared
+with other work. The two runs of the cache model were made with a load average
+of 36 to 38, and the slower one is over the script's five minute limit, so
+``make model`` can fail on the cache model on a machine that busy. The hazard
+and cache models spend most of their time proving their liveness properties. A
+state of the cache model takes 105 bits after symmetry reduction over ways,
+addresses and read IDs.
 
 Split and merge
 ===============
@@ -310,7 +313,9 @@ the queued-hit count of its way, and its data RAM read takes one off and
 returns the word to the reorder buffer. A miss allocates the line in a victim
 way as pending, with the read as its owner, when the line is absent, the read
 may allocate and a way qualifies. Memory reads the line at any time after the
-lookup has decided, and the beat arrives after the commit with OKAY or SLVERR.
+lookup has decided, or from the read's acceptance on when its AR may have left
+at an earlier line of the burst, and the beat arrives after the commit with
+OKAY or SLVERR.
 Only the owner's beat changes its pending line, as the table under Hot-row
 cache, Allocation and fills, in the interface specification gives. Each
 allocation may lie inside a pin window or not, which covers window changes at
@@ -353,10 +358,14 @@ A burst of at most 64 lines covers consecutive sets, and every build has at
 least 64 sets, so a burst meets each set at most once. The model's read is
 therefore one line, and a flag stands for the burst's lines in other sets. A
 read with the flag set is a miss even when its line is valid, as a burst with a
-line that is not valid elsewhere. The model uses three line addresses rather
-than two, because with two addresses and two ways no address is absent while
-both ways hold a line, so a valid or pending way would never be offered for
-replacement. Ways, addresses and read IDs are symmetric, so the verifier
+line that is not valid elsewhere. That line may come first in the burst, so
+memory may read the line of a flagged read before its lookup. A snoop or an
+invalidate that meets such a line after the memory read and before the lookup
+marks it drop. The RTL marks every line still to be looked up, which can only
+cost hits, so the model checks the narrower rule. The model uses three line
+addresses rather than two, because with two addresses and two ways no address
+is absent while both ways hold a line, so a valid or pending way would never be
+offered for replacement. Ways, addresses and read IDs are symmetric, so the verifier
 reduces the states by their permutations.
 
 The model checks the following:
@@ -377,10 +386,11 @@ The model checks the following:
 
 A message that a state does not expect is an error: a commit of a hit on a line
 that was replaced, a beat that does not find its owner's line, and any read of
-a field that is idle and therefore undefined. Eight covers must be reached,
+a field that is idle and therefore undefined. Nine covers must be reached,
 among them a hit that waits on a line that a snoop removed, an allocation
-marked drop in the pipeline after its memory read, and a set whose pinned and
-pending ways leave no victim.
+marked drop in the pipeline after its memory read, a line snooped before its
+lookup after the memory read it, and a set whose pinned and pending ways leave
+no victim.
 
 The model leaves out the following. The pseudo-LRU order is left out, and any
 candidate way may be the victim, which includes every order the tree can give.
@@ -393,9 +403,10 @@ invalidate command covers, and a read that is not looked up never touches the
 line state. Overlapping writes and writes of several lines in one set are left
 out, because a burst meets each set at most once and each snoop is one line a
 cycle. Larger sizes are left out to keep the run within the five minute limit.
-With three ways the model also passes, but at 2,872,926 states it took 345 s
-on three threads, and with three reads it had explored 5.25 million states
-after 420 s on three threads without finishing.
+Before memory could read a line ahead of its lookup, the model also passed with
+three ways, at 2,872,926 states in 345 s on three threads, and with three reads
+it had explored 5.25 million states after 420 s on three threads without
+finishing. Neither size has been run with the present model.
 
 Decisions for the cache
 -----------------------
@@ -410,12 +421,13 @@ Writing the model needed these rules. The RTL must follow them.
   keeps its tag and data while a hit holds it, and is not a candidate.
 * A snoop and the invalidate command mark drop on the allocations still in the
   pipeline, as on pending lines.
-* Memory may read a line only after that line's lookup has decided. The RTL
-  sends a burst's AR with its last line, which meets this. A memory read that
-  came before the lookup could miss a snoop between the two.
+* Memory may read a line before that line's lookup only when the burst's AR
+  has left at an earlier line that is not valid. A snoop or an invalidate
+  between that AR and the line's lookup must then mark the line drop, because
+  the memory may have read it before the write.
 * A beat never reaches the cache before its line's allocation is committed.
-  The RTL meets this because the AR leaves with the commit of the burst's last
-  line, and a beat comes only after its AR.
+  The RTL meets this by holding RREADY low for a beat of a read whose lookup
+  has not finished.
 * After an invalidate the data of a write of another master that had landed
   before it may be relied on, because every fill in flight is dropped.
 
@@ -463,7 +475,11 @@ named ``cache_unit_cex_`` followed by the name in the first column.
      - a stale valid line
      - the same
    * - ``memory_before_lookup``
-     - memory reads a line before its lookup
+     - memory reads a line before its lookup in a burst whose AR has not left
+     - a stale valid line
+     - the same
+   * - ``snoop_before_lookup``
+     - snoops and invalidates skip lines that memory read before their lookup
      - a stale valid line
      - the same
    * - ``drop``

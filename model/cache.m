@@ -202,12 +202,20 @@ begin
     end;
 end;
 
--- Mark drop on pending lines, and on allocations still in the pipeline
+-- Mark drop on pending lines, on allocations still in the pipeline and on lines of partial reads
+-- that memory has read ahead of their lookup. The RTL drops the lines of every read still to be
+-- looked up, which can only cost hits.
 procedure drop_pending(a: Addr; every: boolean);
 begin
   for w: Way do
     if lines[w].state = PENDING & (every | lines[w].tag = a) then
       lines[w].drop := true;
+    end;
+  end;
+  for r: ReadId do
+    if reads[r].phase = ACCEPTED & reads[r].partial & reads[r].sampled &
+       (every | reads[r].addr = a) then
+      reads[r].drop := true;
     end;
   end;
   for p: PipePlace do
@@ -236,8 +244,10 @@ begin
   alias x: reads[r] do
     x.phase := DECIDED;
     x.decision := decision;
-    x.drop := false;
     x.owner := false;
+    if !x.sampled then
+      x.drop := false;
+    end;
     undefine x.partial;
   end;
 end;
@@ -262,7 +272,8 @@ begin
 end;
 
 -- The rob's AR is accepted. A partial read stands for a burst with a line in another set
--- that is not valid.
+-- that is not valid. That line may come first, so that the AR leaves before this set's line is
+-- looked up.
 ruleset r: ReadId; a: Addr; partial: boolean do
   rule "read accepted"
     reads[r].phase = IDLE
@@ -383,13 +394,18 @@ ruleset r: ReadId do
   end;
 endruleset;
 
--- Memory reads the line at any time after the burst's lookup has decided on a miss
+-- Memory reads the line at any time after the burst's lookup has decided on a miss, or before
+-- the lookup when the AR left at an earlier line
 ruleset r: ReadId do
   rule "memory reads the line"
-    ((reads[r].phase = DECIDED & reads[r].decision != HIT) | reads[r].phase = MEM_WAIT) &
+    ((reads[r].phase = ACCEPTED & reads[r].partial) |
+     (reads[r].phase = DECIDED & reads[r].decision != HIT) | reads[r].phase = MEM_WAIT) &
     !reads[r].sampled
   ==>
   begin
+    if reads[r].phase = ACCEPTED then
+      reads[r].drop := false;
+    end;
     reads[r].data := memory[reads[r].addr];
     reads[r].sampled := true;
   end;
@@ -400,7 +416,8 @@ begin
   return lines[w].state = PENDING & lines[w].tag = reads[r].addr & lines[w].owner = r;
 end;
 
--- The beat is forwarded to the rob, and only the owner's beat changes its pending line
+-- The beat is forwarded to the rob, and only the owner's beat changes its pending line. Beats
+-- are taken only once the lookup is written.
 ruleset r: ReadId; slverr: boolean do
   rule "memory beat"
     reads[r].phase = MEM_WAIT & reads[r].sampled
@@ -557,6 +574,12 @@ cover "an allocation in the lookup pipeline marked drop after its memory read"
   exists r: ReadId do
     reads[r].phase = DECIDED & reads[r].decision = ALLOCATE & reads[r].drop &
     reads[r].sampled & reads[r].data < memory[reads[r].addr]
+  end;
+
+cover "a partial read's line snooped before its lookup, after memory read it"
+  exists r: ReadId do
+    reads[r].phase = ACCEPTED & reads[r].sampled & reads[r].drop &
+    reads[r].data < memory[reads[r].addr]
   end;
 
 cover "a dropped line's beat carries data older than memory"

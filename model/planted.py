@@ -47,11 +47,17 @@ FAULTS = [
         ("        if every | x.addr = a then\n          x.drop := true;",
          "        if false then\n          x.drop := true;"),
     ]),
-    ("memory_before_lookup", "memory reads a line before the burst's lookup of it", True, [
-        ("    ((reads[r].phase = DECIDED & reads[r].decision != HIT) | reads[r].phase = MEM_WAIT) &",
-         "    (reads[r].phase = ACCEPTED |\n"
-         "     (reads[r].phase = DECIDED & reads[r].decision != HIT) | reads[r].phase = MEM_WAIT) &"),
-    ]),
+    ("memory_before_lookup", "memory reads a line before its lookup in a burst whose AR has not left",
+     True, [
+         ("    ((reads[r].phase = ACCEPTED & reads[r].partial) |",
+          "    (reads[r].phase = ACCEPTED |"),
+     ]),
+    ("snoop_before_lookup", "snoops and invalidates skip lines that memory read before their lookup",
+     True, [
+         ("    if reads[r].phase = ACCEPTED & reads[r].partial & reads[r].sampled &\n"
+          "       (every | reads[r].addr = a) then",
+          "    if false then"),
+     ]),
     ("drop", "the owner's beat fills a line marked drop", True, [
         ("if slverr | lines[w].drop then", "if slverr then"),
     ]),
