@@ -535,8 +535,8 @@ A fill that meets a drop is
 first reached at cycle 11 and a fill that makes its line valid at cycle 12, so
 both depths include allocations, fills and drops. The depths are short for
 this pipeline. A lookup commits four cycles after the read is accepted, the AR
-leaves with the commit of the burst's last line, and a fill reaches the line
-state two cycles after its beat. The replacement of a valid way, a lookup that
+left with the commit of the burst's last line when these proofs were run, and a
+fill reaches the line state two cycles after its beat. The replacement of a valid way, a lookup that
 finds no candidate way and a stale fill (the covers ``c_replace_valid``,
 ``c_no_candidate`` and ``c_stale_fill``) were not reached within 14 cycles,
 and a run to 16 cycles had not finished cycle 14 after 18 minutes on a machine
@@ -558,9 +558,14 @@ not mark a pending line drop, ``a_stale_not_valid`` fails 522 times,
 from the first stale fill on, and ``a_valid_by_fill`` 11 times, where the snoop
 and the fill meet in one cycle. On a copy in which the snoop no longer compares
 its line with the allocations of the last two cycles, every property holds
-and every scenario passes. That comparison is not needed for coherence in the RTL as
-built, because a read's AR leaves with the commit of its last line, so every
-allocation whose memory read can predate a snoop is already in the line state
-when the write port presents the snoop. A mutant on that path can therefore
-survive every coherence check. These runs are not part of ``make formal``.
+and every scenario passes. That comparison was not needed for coherence in the
+RTL of those runs, because a read's AR left with the commit of its last line, so
+every allocation whose memory read could predate a snoop was already in the
+line state when the write port presented the snoop. A miss now goes to memory
+at its first line that is not valid, so such an allocation can be committed
+during the snoop, and the comparison is needed. On a copy without it,
+``cache_unit_snoop`` fails (seed 1, 256 lines) with 87 stale hit beats and two
+hits where a miss was due, and ``a_no_hit_after_snoop`` fails 121 times. The
+proofs have not been repeated since that change.
+These runs are not part of ``make formal``.
 

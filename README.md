@@ -168,10 +168,10 @@ test or make target that measured it.
 | Three reducers and four ports, one-beat FP32 rows, 800-cycle memory: reads on each port | at least 7,541 of 60,335 | 11,211, 18,997, 18,891, 11,236 | `three_reducer_ports` |
 | The same run: read-port beat slots against 32% allowed by each reducer's ports | at least 25% | 25% | `three_reducer_ports` |
 | Backward read-modify-writes in flight, distinct rows, 400-cycle memory | at least 64 | 154 | `bwd_inflight` |
-| Target 1 with the hot-row cache enabled, a table of 10^6 rows | at least 90%, hit rate below 1% | 95%, hit rate under 0.1% | `target1_cache` |
-| Target 2 with the cache enabled, a table of 10^6 rows | at most 131,784 cycles, hit rate below 1% | 110,336 cycles, hit rate under 0.1% | `target2_cache` |
+| Target 1 with the hot-row cache enabled, a table of 10^6 rows | at least 90%, hit rate below 1% | 94%, hit rate under 0.1% | `target1_cache` |
+| Target 2 with the cache enabled, a table of 10^6 rows | at most 131,784 cycles, hit rate below 1% | 110,348 cycles, hit rate under 0.1% | `target2_cache` |
 | Target 3 with the cache enabled | at most 40 cycles | 32 cycles | `target3_cache` |
-| Hot workload: FP16 rows of D = 64, Zipf exponent 1.05 over 10^6 rows, 400-cycle memory | no more cycles with the cache than without | 15,236 against 15,116 cycles (missed by 0.8%), 38% of row beats hit, 19,154 memory beats saved | `cache_hot_zipf` |
+| Hot workload: FP16 rows of D = 64, Zipf exponent 1.05 over 10^6 rows, 400-cycle memory | no more cycles with the cache than without | 15,320 against 15,116 cycles (missed by 1.3%), 38% of row beats hit, 18,872 memory beats saved | `cache_hot_zipf` |
 | Pin window over three quarters of the cache under a uniform stream | no memory read of a window line after its row is filled | none of 2,100 (default) and 192 (reduced build) pinned lines read again | `cache_pin_window` |
 | One bag of 2^24 indices at C = 16 (2^20 chunks) through the merge unit | completes, exact | 4,719,089 cycles | `make deep-bag` |
 | One bag of 2^24 indices at C = 4,096 through the smallest build, fixed 100-cycle memory | completes, exact | 55,575,078 cycles (66 minutes of simulation) | `make deep-bag-top` |
@@ -546,14 +546,19 @@ hang.
 - The hot-row cache (`cache`), laid out alone at the reduced configuration, kept 670 router
   violations at its macros' pin edges after one attempt, so its routed netlist has not been
   proved.
-- On the hot workload (`cache_hot_zipf`) a job takes 0.8% more cycles with the cache enabled
-  than disabled (15,236 against 15,116), against the specification's rule that it takes no
+- On the hot workload (`cache_hot_zipf`) a job takes 1.3% more cycles with the cache enabled
+  than disabled (15,320 against 15,116), against the specification's rule that it takes no
   more. Two arbitrations of the cache's read data path were tried. Alternating hit beats with
   memory beats cost 3.9%, because the reorder buffer delivers in order and waits for the misses'
-  beats. Memory beats first, with a hit beat taking the path after 16 cycles of waiting, gives
-  the figure above. The rest is the lookup's latency: a miss reaches memory only after its last
-  line is looked up, six cycles and one a line after the read is accepted, and a sequencer
-  that sent the AR at the first line found absent was not built.
+  beats. Memory beats first, with a hit beat taking the path after 16 cycles of waiting, gave
+  0.8% while a miss went to memory after its last line was looked up. A miss now goes to memory
+  at its first line that is not valid, which saves at most one cycle on these two-line rows,
+  and the run then took 84 more cycles with 282 fewer hit beats. No beat was held at the port
+  in that run, so the change comes from the new timing of the misses' reads. The rest is the
+  lookup pipeline's six cycles between a read's handshake and its AR.
+- The cache holds RREADY low for a beat whose read is still being looked up, taking the beat's
+  ID straight from the port through a 256-way select of flops. That path from the port's RID to
+  its RREADY has not been synthesized.
 - A build with a cache adds four cycles to the idle latency even while the cache is disabled
   (`target_idle_latency` reads 32 cycles, against 28 in release 1.0 and the limit of 40),
   because every read and beat passes the cache's registers.
