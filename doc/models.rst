@@ -50,13 +50,14 @@ properties instead. A cover that is never reached is an error too.
    * - ``cache.m``
      - 1,477,371
      - 9,166,300
-     - 158 to 393 s
+     - 143 to 393 s
      - pass
 
-The times are the range of two runs on an eight-core machine that was shared
-with other work. The two runs of the cache model were made with a load average
-of 36 to 38, and the slower one is over the script's five minute limit, so
-``make model`` can fail on the cache model on a machine that busy. The hazard
+The times are the range of two runs, three for the cache model, on an
+eight-core machine that was shared with other work. The cache model's runs were
+made with a load average of 35 to 38, and the slowest is over the script's five
+minute limit, so ``make model`` can fail on the cache model on a machine that
+busy. The hazard
 and cache models spend most of their time proving their liveness properties. A
 state of the cache model takes 105 bits after symmetry reduction over ways,
 addresses and read IDs.
