@@ -162,8 +162,8 @@ module cur_cache_data #(
     end
   end
 
-  // Hold the beats of reads that went to memory before their record was written. The check
-  // takes the beat's ID straight from the port, which a 256-way select of flops allows.
+  // Hold the beats of reads that went to memory before their record was written. The flag is
+  // selected by the beat's ID straight from the port, so RREADY depends on RID.
   logic [Ids-1:0] open_q;
 
   assign beat_held = mem_r_valid_i && open_q[mem_r_i.id];
