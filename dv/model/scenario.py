@@ -143,6 +143,11 @@ class Scenario:
     def memory_timing(self, lat_min=100, lat_max=600, ar_gap=20, r_gap=10, w_gap=20):
         self.cmd("MEM", lat_min, lat_max, ar_gap, r_gap, w_gap)
 
+    def read_at_ar(self, on=True):
+        """Row reads take their data when the AR is accepted, so a read whose AR came before a
+        write returns the old data however late its beats go out."""
+        self.cmd("RDAR", int(on))
+
     def slow(self, lo, hi, extra):
         self.cmd("SLOW", lo, hi, extra)
 

@@ -49,12 +49,14 @@ module tb_axi_mem #(
   localparam logic [1:0] AxiBurstIncr = 2'b01;
 
   typedef struct {
-    int unsigned    tag;
-    logic [IdW-1:0] id;
-    addr_t          addr;
-    int unsigned    len;
-    int unsigned    beat;
-    longint         due;
+    int unsigned      tag;
+    logic [IdW-1:0]   id;
+    addr_t            addr;
+    int unsigned      len;
+    int unsigned      beat;
+    longint           due;
+    longint           taken;
+    logic [DataW-1:0] data [$];
   } burst_t;
 
   typedef struct {
@@ -95,6 +97,7 @@ module tb_axi_mem #(
   int unsigned next_tag = 0;
   int unsigned cur_tag = 0;
   int unsigned since_reset;
+  longint      picked = 0;
   bit          seen           [1<<IdW];
 
   // Beat address of an INCR burst
@@ -180,6 +183,27 @@ module tb_axi_mem #(
         b.len  = ar_len_i;
         b.beat = 0;
         b.due  = cycle + latency() + extra_latency(ar_addr_i);
+        b.taken = now;
+        b.data.delete();
+
+        // Note a line written while the read was looked up
+        if (RowPort) begin
+          for (int unsigned k = 0; k <= ar_len_i; k++) begin
+            addr_t line;
+            line = beat_addr(ar_addr_i, k) & ~addr_t'(LineBytes - 1);
+            if (line_written.exists(line) && line_written[line] + ar_len_i + 7 >= now) begin
+              written_in_lookup[Port]++;
+              break;
+            end
+          end
+        end
+
+        // Take every beat's data now
+        if (RowPort && read_at_ar) begin
+          for (int unsigned k = 0; k <= ar_len_i; k++) begin
+            b.data.push_back(bus_data(beat_addr(ar_addr_i, k)));
+          end
+        end
         if (read_order == 1) b.due = (b.due | 127) + 1;
         next_tag++;
         reads.push_back(b);
@@ -191,8 +215,13 @@ module tb_axi_mem #(
         foreach (reads[i]) begin
           if (reads[i].tag == cur_tag) begin
             if (RowPort) begin
+              addr_t  line;
+              longint taken;
+              line = beat_addr(reads[i].addr, reads[i].beat) & ~addr_t'(LineBytes - 1);
+              taken = reads[i].data.size() != 0 ? reads[i].taken : picked;
+              if (line_written.exists(line) && line_written[line] > taken) stale_beats[Port]++;
               served[Port]++;
-              served_line.push_back(beat_addr(reads[i].addr, reads[i].beat) & ~addr_t'(LineBytes - 1));
+              served_line.push_back(line);
               served_port.push_back(Port);
               served_cycle.push_back(now);
             end
@@ -224,9 +253,10 @@ module tb_axi_mem #(
           k = pick[$urandom_range(pick.size()-1, 0)];
           a = beat_addr(reads[k].addr, reads[k].beat);
           cur_tag <= reads[k].tag;
+          picked <= now;
           r_valid_o <= 1'b1;
           r_id_o <= reads[k].id;
-          r_data_o <= bus_data(a);
+          r_data_o <= reads[k].data.size() != 0 ? reads[k].data[reads[k].beat] : bus_data(a);
           r_resp_o <= is_error(a & ~addr_t'(BusBytes - 1), BusBytes) ? 2'b10 : 2'b00;
           r_last_o <= reads[k].beat == reads[k].len;
         end else begin

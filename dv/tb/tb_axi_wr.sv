@@ -113,6 +113,7 @@ module tb_axi_wr #(
       for (int unsigned j = 0; j < BusBytes; j++) begin
         if (staged[i].strb[j]) write_byte(staged[i].line + j, staged[i].data[8*j+:8]);
       end
+      line_written[staged[i].line] = now;
       if (!wr_touched.exists(staged[i].line)) wr_touched[staged[i].line] = '0;
       wr_touched[staged[i].line] |= staged[i].strb;
     end

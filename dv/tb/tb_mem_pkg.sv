@@ -27,6 +27,10 @@ package tb_mem_pkg;
   // Read return order: 0 random; 1 released in batches of 128 cycles, even reads of a port first
   int unsigned read_order = 0;
 
+  // Row reads take the data of every beat when their AR is accepted, as a memory that serves a
+  // read at once may, instead of when each beat goes out
+  bit read_at_ar = 1'b0;
+
   // Address ranges answered with SLVERR
   addr_t err_lo[$];
   addr_t err_hi[$];
@@ -61,6 +65,15 @@ package tb_mem_pkg;
   addr_t served_line[$];
   int unsigned served_port[$];
   longint served_cycle[$];
+
+  // Cycle of the last write-port change of each line, and row beats whose data the memory took
+  // before such a change and handed over after it
+  longint line_written[addr_t];
+  longint stale_beats[LogPorts];
+
+  // Row reads with a line that the write port changed in the ARLEN + 7 cycles before their AR,
+  // the time that a cache takes to look the read up
+  longint written_in_lookup[LogPorts];
 
   localparam int unsigned MaxErrors = 20;
   int unsigned errors = 0;

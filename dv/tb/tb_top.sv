@@ -422,8 +422,10 @@ module tb_top;
   longint port_beats[Ports];
   longint port_first[Ports];
   longint port_last [Ports];
+  longint port_held [Ports];
   initial begin
     for (int p = 0; p < Ports; p++) begin
+      port_held[p] = 0;
       port_reads[p] = 0;
       port_beats[p] = 0;
       port_first[p] = -1;
@@ -433,6 +435,7 @@ module tb_top;
   always @(posedge clk) begin
     for (int p = 0; p < Ports; p++) begin
       if (rst_n && row_req[p].ar_valid && row_rsp[p].ar_ready) port_reads[p]++;
+      if (rst_n && row_rsp[p].r_valid && !row_req[p].r_ready) port_held[p]++;
       if (rst_n && row_rsp[p].r_valid && row_req[p].r_ready) begin
         if (port_first[p] < 0) port_first[p] = cycle;
         port_last[p] = cycle;
@@ -808,6 +811,10 @@ module tb_top;
           void'($sscanf(line, "%s %h", cmd, a));
           read_order = a;
         end
+        "RDAR": begin
+          void'($sscanf(line, "%s %h", cmd, a));
+          read_at_ar = a[0];
+        end
         "TREADY": begin
           void'($sscanf(line, "%s %h", cmd, a));
           tready_pct = a;
@@ -971,9 +978,27 @@ module tb_top;
     end
     report_rates();
     $display("METRIC row_beats %0d", row_beats);
+    begin
+      longint held;
+      longint stale;
+      longint looked;
+      held   = 0;
+      stale  = 0;
+      looked = 0;
+      for (int p = 0; p < Ports; p++) begin
+        held += port_held[p];
+        stale += stale_beats[p];
+        looked += written_in_lookup[p];
+      end
+      $display("METRIC row_held_cycles %0d", held);
+      $display("METRIC row_stale_beats %0d", stale);
+      $display("METRIC row_written_in_lookup %0d", looked);
+    end
     $display("METRIC beat_slot_pct %0d", beat_slot_percent());
     $display("METRIC index_slot_pct %0d", index_slot_percent());
     for (int p = 0; p < Ports; p++) begin
+      $display("METRIC port%0d_held_cycles %0d", p, port_held[p]);
+      $display("METRIC port%0d_stale_beats %0d", p, stale_beats[p]);
       $display("METRIC port%0d_reads %0d", p, port_reads[p]);
       $display("METRIC port%0d_beats %0d", p, port_beats[p]);
       if (port_last[p] >= port_first[p] && port_first[p] >= 0)
