@@ -1,0 +1,378 @@
+# Hot-row cache line state, early misses and snoops
+
+import os
+import sys
+
+import numpy as np
+
+import bwd_model as bm
+import bwd_scenario as bs
+import sls_model as m
+from scenario import CMD_INVALIDATE, CMD_UNPIN, PIN_CTRL, counter_reg, pin_reg
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from cache import (BIG_ROWS, TRAIN, SharedTable, _bwd_measured, cache_lines, hot_bags,  # noqa: E402
+                   ports, run_measured, start_cache)
+
+PAGE = 4096
+
+
+def sets(s):
+    return cache_lines(s) // 4
+
+
+def observe(s, looked=0):
+    """Report the cycles in which a row beat waited for RREADY, the row beats that the memory
+    took before a write changed their line and handed over after it, and the row reads with a
+    line written while they were looked up, of which the test needs at least looked."""
+    s.metrics["row_held_cycles"] = dict(label="cycles of a row beat held", op="report", unit="")
+    s.metrics["row_stale_beats"] = dict(label="row beats older than a write to their line",
+                                        op="report", unit="")
+    label = "row reads with a line written during their lookup"
+    if looked:
+        s.metrics["row_written_in_lookup"] = dict(label=label, op=">=", limit=looked, unit="")
+    else:
+        s.metrics["row_written_in_lookup"] = dict(label=label, op="report", unit="")
+
+
+def page_table(s, rows, dim, stride, row_fmt=m.ROW_FP32):
+    """A table on a page boundary, with room for rows that reach past the last stride."""
+    size = m.row_bytes(row_fmt, dim)
+    base = s.alloc.alloc(rows * stride + size + PAGE, PAGE)
+    return SharedTable(s, rows=rows, dim=dim, row_fmt=row_fmt, stride=stride, base=base)
+
+
+# Memory far faster than the lookup of a long read
+
+def fast_memory(s):
+    """FP32 rows of D = 1,024 (64 lines) at a stride of half a row, so that a row's first half
+    can be valid while its second half is absent, beside hot one-line rows. The memory answers
+    in 1 to 4 cycles, far below the 70 cycles that a 64-line lookup takes, so every beat of a
+    long miss waits at the port until its lookup has finished."""
+    observe(s)
+    s.memory_timing(1, 4, 0, 0, 0)
+    s.tready(100)
+    s.check_ids()
+    s.setup_ring(0, desc_size=16, cpl_size=16)
+    start_cache(s)
+    wide = page_table(s, rows=12, dim=1024, stride=2048)
+    narrow = SharedTable(s, rows=400, dim=32, row_fmt=m.ROW_FP16)
+
+    def wide_bags(count):
+        return [[int(i) for i in s.rng.integers(0, wide.rows, int(s.rng.integers(1, 5)))]
+                for _ in range(count)]
+
+    # Halves in order: each row after the first finds its first half valid
+    climb = [[i] for i in range(wide.rows)] + [[i] for i in reversed(range(wide.rows))]
+    run_measured(s, "climb", [wide.job(s, climb, log2_chunk=4)])
+
+    # Long and one-line reads mixed, cold then warm
+    mixed = wide_bags(20)
+    hot = hot_bags(s.rng, 40, 1, 24, narrow.rows, 16, 0.8)
+    for name in ("cold", "warm"):
+        run_measured(s, name, [wide.job(s, mixed, log2_chunk=4), narrow.job(s, hot, log2_chunk=4),
+                               wide.job(s, wide_bags(10), log2_chunk=5, pool=m.POOL_MAX)])
+
+    # Half-valid reads from an invalid cache fill every line they name, so a second pass hits
+    # every beat on a one-port build
+    s.cache_command(CMD_INVALIDATE)
+    steps = [[i] for i in range(5)]
+    run_measured(s, "refill", [wide.job(s, steps)])
+    beats = run_measured(s, "refilled", [wide.job(s, steps)])
+    if ports(s) == 1:
+        s.cmd("CHITS", "refilled", beats, beats)
+
+    # The same under backpressure on every channel
+    s.memory_timing(1, 3, 20, 30, 0)
+    s.tready(50)
+    run_measured(s, "backpressure", [wide.job(s, wide_bags(16), log2_chunk=4),
+                                     narrow.job(s, hot, log2_chunk=4, pool=m.POOL_MEAN)])
+    s.check_stream_done()
+    s.max_cycles = 600000
+
+
+# Replacement beside hits that wait for their data
+
+def hit_queue(s):
+    """Rows on one set (one-line rows) or on the same 64 sets (64-line rows). A pin window holds
+    rows 1 to 3 in three ways, so row 0 lives in the fourth way, the only one that a miss can
+    take. Row 0 is read many times in a row, so hits on its way wait in the queue while misses
+    of rows 4 and up look for a victim, and their fills land within a few cycles."""
+    observe(s)
+    s.memory_timing(1, 8, 0, 0, 0)
+    s.tready(100)
+    s.check_ids()
+    s.setup_ring(0, desc_size=16, cpl_size=16)
+    start_cache(s)
+    stride = 64 * sets(s)
+
+    def runs(count, rows, lo, hi):
+        bags = []
+        for _ in range(count):
+            bag = [0] * int(s.rng.integers(lo, hi + 1))
+            bag += [int(i) for i in s.rng.integers(4, rows, int(s.rng.integers(1, 4)))]
+            bags.append(bag)
+        return bags
+
+    # One-line rows on a single set
+    single = SharedTable(s, rows=16, dim=16, stride=stride)
+    s.pin_window(0, single.addr(1), 2 * sets(s) + 1)
+    run_measured(s, "single_pins", [single.job(s, [[1, 2, 3]])])
+    run_measured(s, "single", [single.job(s, runs(40, single.rows, 8, 32), log2_chunk=4),
+                               single.job(s, runs(20, single.rows, 16, 48), log2_chunk=5,
+                                          pool=m.POOL_MAX)])
+
+    # Rows of 64 lines on the same sets, the hot row hit a few times in a row
+    s.cache_command(CMD_INVALIDATE)
+    wide = page_table(s, rows=8, dim=1024, stride=stride)
+    s.pin_window(0, wide.addr(1), 2 * sets(s) + 64)
+    run_measured(s, "wide_pins", [wide.job(s, [[1, 2, 3]])])
+    run_measured(s, "wide", [wide.job(s, runs(16, wide.rows, 4, 12), log2_chunk=4)])
+
+    # The same with slow output and gaps in the memory's beats
+    s.memory_timing(1, 6, 10, 30, 0)
+    s.tready(40)
+    run_measured(s, "wide_backpressure", [wide.job(s, runs(12, wide.rows, 2, 8), log2_chunk=4,
+                                                   pool=m.POOL_MEAN)])
+    for p in range(4):
+        s.read(counter_reg(p, 0x8), 0)
+    s.check_stream_done()
+    s.max_cycles = 800000
+
+
+# Flash clears while other lines fill
+
+def flash_clear(s):
+    """Table B has two one-line rows on every set, inside a pin window, and is read once, so
+    every B line is valid and pinned. A hot job on table A then fills lines of every set at a 1- to 6-cycle memory, and a command
+    lands in its middle. After an invalidation or a disable, a job that reads each B row once
+    must hit nothing. After an unpin of B's pinned lines, B's window is closed and a window over
+    table C (two lines a set) opens, and reading each C row once must pin every C line without a
+    pin overflow, which a pin of B left behind would cause."""
+    observe(s)
+    s.memory_timing(1, 6, 0, 0, 0)
+    s.tready(100)
+    s.check_ids()
+    s.setup_ring(0, desc_size=32, cpl_size=32)
+    start_cache(s)
+    count = 2 * sets(s)
+    b_rows = SharedTable(s, rows=count, dim=16)
+    c_rows = SharedTable(s, rows=count, dim=16)
+    a_rows = SharedTable(s, rows=8 * cache_lines(s), dim=32, row_fmt=m.ROW_FP16)
+    once = [[i] for i in range(count)]
+
+    # Pin B, so that A's misses cannot replace its lines before the command
+    s.pin_window(0, b_rows.base, count)
+
+    def traffic(name, action):
+        bags = hot_bags(s.rng, 60, 8, 40, a_rows.rows, cache_lines(s), 0.6)
+        job = a_rows.job(s, bags, log2_chunk=4)
+        beats = m.row_beats(job)
+        s.cache_mark()
+        s.submit(0, [job])
+        s.delay(int(s.rng.integers(100, 700)))
+        action()
+        s.expect_records(0, 1)
+        s.cache_check(name, beats)
+
+    def disable():
+        s.cache_enable(False)
+        s.delay(int(s.rng.integers(20, 200)))
+        s.cache_enable(True)
+
+    for name, action in (("invalidate", lambda: s.cache_command(CMD_INVALIDATE)), ("disable", disable),
+                         ("both", lambda: s.cache_command(CMD_INVALIDATE | CMD_UNPIN))):
+        run_measured(s, f"{name}_fill", [b_rows.job(s, once)])
+        traffic(name, action)
+        run_measured(s, f"{name}_after", [b_rows.job(s, once)])
+        s.cmd("CHITS", f"{name}_after", 0, 0)
+
+    # Unpin: B pinned, the unpin lands in A's traffic, then C pinned without overflow
+    run_measured(s, "unpin_fill", [b_rows.job(s, once)])
+    traffic("unpin", lambda: s.cache_command(CMD_UNPIN))
+    s.write(pin_reg(0, PIN_CTRL), 0)
+    s.pin_window(1, c_rows.base, count)
+    run_measured(s, "unpin_after", [c_rows.job(s, once)])
+    for p in range(4):
+        s.read(counter_reg(p, 0x8), 0)
+    s.check_stream_done()
+    s.max_cycles = 800000
+
+
+# Commands in mid-traffic, and window lines pinned again after an invalidation
+
+def commands_pin(s):
+    """A window over half the cache. Phase A reads the window's rows while invalidate, unpin and
+    enable commands land. After an invalidation with no traffic, phase B reads every window row,
+    which allocates and pins each line again. Phase C mixes window rows with a uniform stream,
+    and no line that a port read from memory in phase B may be read from memory by that port
+    again. Phase D runs hot jobs under a command every few hundred cycles."""
+    observe(s)
+    s.memory_timing(1, 20, 5, 5, 0)
+    s.tready(70)
+    s.check_ids()
+    s.setup_ring(0, desc_size=16, cpl_size=16)
+    lines = cache_lines(s)
+    window = lines // 2
+    table = SharedTable(s, rows=BIG_ROWS, dim=64, row_fmt=m.ROW_FP16)
+    rows = window // 2
+    start_cache(s)
+    s.pin_window(0, table.base, window)
+
+    # Phase A: window rows four times, with commands during the job
+    order = [int(i) for i in s.rng.permutation(np.tile(np.arange(rows), 4))]
+    job = table.job(s, [order[k:k + 24] for k in range(0, len(order), 24)], log2_chunk=4)
+    beats = m.row_beats(job)
+    s.cache_mark()
+    s.submit(0, [job])
+    for step in (CMD_INVALIDATE, CMD_UNPIN, "off", "on", CMD_INVALIDATE | CMD_UNPIN):
+        s.delay(int(s.rng.integers(20, 200)))
+        if step == "off":
+            s.cache_enable(False)
+        elif step == "on":
+            s.cache_enable(True)
+        else:
+            s.cache_command(step)
+    s.expect_records(0, 1)
+    s.cache_check("phase_a", beats)
+
+    # Phase B: every window line invalid, then each row read once more
+    s.cache_command(CMD_INVALIDATE)
+    again = [int(i) for i in s.rng.permutation(rows)]
+    run_measured(s, "phase_b", [table.job(s, [again[k:k + 16] for k in range(0, rows, 16)])])
+
+    # Phase C: no line pinned in phase B is read again
+    bags = hot_bags(s.rng, 120, 1, 40, BIG_ROWS, rows, 0.5)
+    first, last = table.line_span(0, rows)
+    run_measured(s, "phase_c", [table.job(s, bags, log2_chunk=4)])
+    s.cmd("CPINNED", "phase_c", first, last)
+
+    # Phase D: commands every few hundred cycles over hot jobs
+    other = SharedTable(s, rows=3000, dim=24, row_fmt=m.ROW_BF16, stride=80, skew=16)
+    jobs = [table.job(s, hot_bags(s.rng, 40, 1, 30, 4 * rows, rows, 0.7), log2_chunk=4),
+            other.job(s, hot_bags(s.rng, 40, 1, 30, other.rows, 100, 0.7), log2_chunk=4,
+                      pool=m.POOL_WEIGHTED),
+            table.job(s, hot_bags(s.rng, 40, 1, 30, 4 * rows, rows, 0.7), log2_chunk=5,
+                      pool=m.POOL_MAX)]
+    beats = sum(m.row_beats(j) for j in jobs)
+    s.cache_mark()
+    s.submit(0, jobs)
+    steps = [CMD_UNPIN, CMD_INVALIDATE, "off", "on", CMD_INVALIDATE, CMD_UNPIN, CMD_INVALIDATE | CMD_UNPIN,
+             "off", "on", CMD_INVALIDATE]
+    for step in steps:
+        s.delay(int(s.rng.integers(30, 400)))
+        if step == "off":
+            s.cache_enable(False)
+        elif step == "on":
+            s.cache_enable(True)
+        else:
+            s.cache_command(step)
+    s.expect_records(0, len(jobs))
+    s.cache_check("phase_d", beats)
+    s.check_stream_done()
+    s.max_cycles = 800000
+
+
+# Training: snoops that meet misses issued before their lookup ended
+
+def fast_writes(s):
+    s.memory_timing(1, 12, 0, 0, 0)
+    s.read_at_ar()
+    s.write_timing(aw_gap=0, w_gap=0, b_min=1, b_max=30)
+
+
+def train_snoop_backward(s):
+    """Backward jobs on rows that share lines with their neighbours: FP32 rows of D = 1,000 at a
+    4,000-byte stride (63 or 64 lines, one line shared with each neighbour), BF16 rows of
+    D = 1,000 at 2,000 bytes under Adagrad, whose state words share one line, and FP32 rows of
+    D = 24 at 96 bytes. The memory answers within a few cycles and write responses within 30,
+    so a row's write is snooped while a neighbour's read still looks up the shared line."""
+    observe(s, looked=1)
+    fast_writes(s)
+    s.tready(100)
+    s.check_ids()
+    s.setup_ring(0, desc_size=24, cpl_size=24)
+    start_cache(s)
+    cases = [(bm.TABLE_FP32, 1000, 4000, 6, bm.OPT_SGD),
+             (bm.TABLE_BF16, 1000, 2000, 6, bm.OPT_ADAGRAD),
+             (bm.TABLE_FP32, 24, 96, 40, bm.OPT_SGD)]
+    n = 0
+    for fmt, dim, stride, rows, opt in cases:
+        table = bs.Table(s, rows=rows, dim=dim, table_format=fmt, stride=stride)
+
+        def bags(count, hi):
+            return [[int(i) for i in s.rng.integers(0, rows, int(s.rng.integers(1, hi + 1)))]
+                    for _ in range(count)]
+
+        # Forward, backward, forward, backward, queued at once
+        jobs = [bs.forward_on(s, table, bags=bags(6, 4)),
+                bs.Job(s, bags(10, 6), 0, table=table, optimizer=opt),
+                bs.forward_on(s, table, bags=bags(6, 4), pool=m.POOL_MEAN),
+                bs.Job(s, bags(8, 6), 0, table=table, optimizer=opt, pool=m.POOL_WEIGHTED)]
+        s.submit(0, jobs)
+        s.expect_records(0, len(jobs))
+
+        # One backward job alone, with the identity
+        _bwd_measured(s, f"bwd{n}", bs.Job(s, bags(8, 6), 0, table=table, optimizer=opt))
+        run_measured(s, f"fwd{n}", [bs.forward_on(s, table, bags=bags(6, 4))])
+        n += 1
+    s.max_cycles = 3000000
+
+
+def train_snoop_forward(s):
+    """FP32 rows of D = 1,000 on 4 KB pages leave 96 free bytes at the end of each page, and
+    their last line (62) holds the first 32 of them. Writer jobs write their pooled rows into
+    bytes 4,000 to 4,015 of two pages each, and the reader job queued behind each writer starts
+    with the rows of those pages (63-line reads), so the writes are snooped while the reader's
+    misses are still looked up. Reads take their data at the AR. Last, jobs read the written
+    bytes as their table and must see the writers' rows, which a fill of line 62 kept from
+    before a write would hide."""
+    observe(s, looked=1)
+    fast_writes(s)
+    s.tready(100)
+    s.check_ids()
+    s.setup_ring(0, desc_size=32, cpl_size=32)
+    start_cache(s)
+    pairs = 6
+    rows = 2 * pairs
+    source = SharedTable(s, rows=64, dim=4)
+    gaps = []
+
+    # Slow the writers' own reads, so that their writes land during the reader's first lookups
+    s.slow(source.base, source.addr(source.rows), 80)
+    for _ in range(2):
+        table = page_table(s, rows=rows, dim=1000, stride=PAGE)
+        gap = SharedTable(s, rows=rows, dim=4, stride=PAGE, base=table.base + 4000)
+        jobs = []
+        for k in range(pairs):
+            jobs.append(source.job(s, [[int(i) for i in s.rng.integers(0, source.rows, 2)] for _ in range(2)],
+                                   out_base=gap.addr(2 * k), out_stride=PAGE))
+            bags = [[2 * k + 1, 2 * k]]
+            bags += [[int(i) for i in s.rng.integers(0, rows, int(s.rng.integers(1, 4)))] for _ in range(8)]
+            jobs.append(table.job(s, bags, log2_chunk=4))
+        s.submit(0, jobs)
+        s.expect_records(0, len(jobs))
+        gaps.append((table, gap))
+    s.slow(0, 0, 0)
+
+    # The written bytes as a table, and the readers' rows again
+    for k, (table, gap) in enumerate(gaps):
+        run_measured(s, f"gap{k}", [gap.job(s, [[i] for i in range(rows)] * 2),
+                                    table.job(s, [[i] for i in range(rows)])])
+    s.max_cycles = 2000000
+
+
+TESTS = [
+    dict(name="cache_fast_memory", builds=["default", "reduced"], seed=321, build=fast_memory,
+         doc="64-line rows half valid under a 1- to 4-cycle memory: outputs and identity per port"),
+    dict(name="cache_hit_queue", builds=["default", "reduced"], seed=322, build=hit_queue,
+         doc="misses beside a hot row's queued hits with three ways pinned, one-line and 64-line rows"),
+    dict(name="cache_flash_clear", builds=["default", "reduced"], seed=326, build=flash_clear,
+         doc="invalidate, disable and unpin while other lines fill: no hit and no pin left behind"),
+    dict(name="cache_commands_pin", builds=["default", "reduced"], seed=323, build=commands_pin,
+         doc="commands in mid-traffic, and window lines pinned again after an invalidation"),
+    dict(name="cache_train_snoop_backward", builds=TRAIN, seed=324, build=train_snoop_backward,
+         doc="backward writes of rows that share lines snooped during neighbours' long lookups"),
+    dict(name="cache_train_snoop_forward", builds=TRAIN, seed=325, build=train_snoop_forward,
+         doc="pooled rows written into the last line of long reads in flight, then read as a table"),
+]
