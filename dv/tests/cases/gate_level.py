@@ -1,9 +1,15 @@
 # Gate-level top-level tests
 
+import os
+import sys
+
 import bwd_model as bm
 import bwd_scenario as bs
 import sls_model as m
-from scenario import busy_memory, random_bags, run_jobs
+from scenario import busy_memory, counter_reg, random_bags, run_jobs
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from cache import SharedTable, run_measured, start_cache  # noqa: E402
 
 # Row format, output format, pooling mode and dimension of each forward job
 FORWARD_PLAN = [
@@ -46,9 +52,31 @@ def forward_and_adagrad(s):
     s.max_cycles = 100000
 
 
+def cache_hits(s):
+    """One-line rows inside a pin window: the first job fills every line and the second reads
+    256 rows that all hit on the one port of the reduced build."""
+    s.memory_timing(20, 80, 5, 5, 0)
+    s.tready(80)
+    s.check_ids()
+    s.setup_ring(0, desc_size=4, cpl_size=4)
+    table = SharedTable(s, rows=48, dim=32, row_fmt=m.ROW_FP16)
+    start_cache(s)
+    s.pin_window(0, table.base, table.rows)
+    run_measured(s, "fill", [table.job(s, [[i] for i in range(table.rows)])])
+    picks = [int(i) for i in s.rng.integers(0, table.rows, 256)]
+    job = table.job(s, [picks[k:k + 16] for k in range(0, len(picks), 16)], log2_chunk=4)
+    beats = run_measured(s, "hits", [job])
+    s.cmd("CHITS", "hits", beats, beats)
+    s.read(counter_reg(0, 0x8), 0)
+    s.check_stream_done()
+    s.max_cycles = 100000
+
+
 TESTS = [
     dict(name="gls_forward", builds=["reduced"], seed=401, build=forward_formats, gate_level=True,
          doc="forward jobs in every row format and the three output formats"),
     dict(name="gls_train", builds=["train_reduced"], seed=402, build=forward_and_adagrad,
          gate_level=True, doc="one forward job and one Adagrad backward job on one table"),
+    dict(name="gls_cache", builds=["reduced"], seed=403, build=cache_hits, gate_level=True,
+         doc="cache enabled with a pin window, 256 rows that hit"),
 ]
