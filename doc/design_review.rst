@@ -317,12 +317,12 @@ Hot-row cache in the Curassow-SLS interface specification.
      - A hit that waited for its data read returned a word that a later fill had rewritten. With three ways of each set pinned and a 64-line row A valid in the fourth way, A hits but its data reads wait behind other hit beats. Row B on the same sets misses, takes the fourth way, and its fill lands first, so A's hit returns B's data with OKAY. An invalidation, a snoop or an error beat followed by reuse of the invalid way does the same.
      - high
      - Each way counts the hits waiting to read it. A way with waiting hits is never replaced, and an invalidated way is not reused until its count is 0. Hit decisions and victim choices on one set see each other in the lookup pipeline.
-     - cache_unit_queued_hit_pinned (dv/unit/cache), cache_pin_window, cache model
+     - cache_unit_queued_hit_pinned (dv/unit/cache), cache_pin_window, cache_hit_queue, cache model
    * - 2
      - A snoop at the AW transfer missed fills allocated after it. The Adagrad state words of 16 rows share one line S. In the batch of rows 0, 1, 0, row 0's write snoops S and leaves, row 1's state read allocates S and its fill returns the old state of row 0 before the write lands, and row 0's next update hits S and loses the first update. FP32 rows of dimension 1 at a 4-byte stride fail in the same way.
      - high
      - Every burst is snooped when its write response arrives, and the block acts on the response in the hazard table and for job completion only after every cache has finished. Snoops also drop allocations still in the lookup pipeline.
-     - cache_train_shared_state, cache_train_fwd_bwd_fwd, cache_unit_snoop (dv/unit/cache), cache model
+     - cache_train_shared_state, cache_train_fwd_bwd_fwd, cache_train_snoop_backward, cache_train_snoop_forward, cache_unit_snoop (dv/unit/cache), cache model
    * - 3
      - A fill was keyed on the line's state and not on its read. Read A allocates line X as pending, read B of X misses without allocating, B's beat returns first with SLVERR and invalidates X, and read C of line Z takes the way. A's OKAY beat then makes the way valid under tag Z, and a later job reads X's data for Z.
      - high
@@ -332,12 +332,12 @@ Hot-row cache in the Curassow-SLS interface specification.
      - The tag store was planned for two reads a cycle but also takes the allocation write. Built from one-port macros, lookups fall to about half a line a cycle at a low hit rate, and target 1 drops to about 50%. Without forwarding, two reads of a hot line a few cycles apart allocate it into two ways.
      - high
      - The tag store serves two reads and one write a cycle from two one-read one-write copies, each written on allocation. Allocations in flight are forwarded to later lookups and snoops of the same set.
-     - target1_cache, cache_unit_back_to_back (dv/unit/cache)
+     - target1_cache, cache_fast_memory, cache_unit_back_to_back (dv/unit/cache)
    * - 5
      - The counter identity could not hold as planned. A three-line row with one valid line goes whole to memory, so lookups less line hits undercount the saved reads. Per-port counters cannot be split by job while jobs overlap, and reads made while the cache is disabled were left out.
      - medium
      - HITS counts beats returned from the data memory. Over a run, the memory's beats at a port equal the beats of all row reads less HITS, and per job only where jobs run one at a time.
-     - cache_counter_identity
+     - cache_counter_identity, cache_fast_memory, cache_flash_clear, cache_commands_pin
 
 The reviewer also worked these through and found them sound: the shared input
 of the reorder buffer (its space is reserved when the AR is issued, so holding
