@@ -442,9 +442,10 @@ fails the run on X or Z on any of these outputs:
 | Build | Test | Jobs |
 |---|---|---|
 | `cur_build_reduced` | `gls_forward` | five forward jobs, one per row format, with FP32, BF16 and FP16 output and all four pooling modes |
+| `cur_build_reduced` | `gls_cache` | the cache enabled with a pin window over 48 one-line rows, which one job fills and a second job of 256 rows hits, so that the cache drives the row port while its lines are valid |
 | `cur_build_train_reduced` | `gls_train` | one forward job, then one Adagrad backward job on the same table |
 
-Both tests also run on the RTL under `make test`. To check a synthesized netlist, synthesize
+The tests also run on the RTL under `make test`. To check a synthesized netlist, synthesize
 with `SYNTH_STAGES` so that the stages are kept, then run the checks:
 
 ```
@@ -468,7 +469,7 @@ The results go to `build/signoff/TOP/STAGE/`. `equivalence.txt` holds the netlis
 (`pass`, `not-equivalent`, `no-answer` or `not-run`), the exit code and the seconds taken, and
 the layout report reads it. `gate_level.txt` holds the result, cycles, seconds and the number
 of cycles checked for X of each test, and `result.txt` joins both. The gate-level run does not
-check timing (no delays are annotated), and it covers only what its two tests exercise.
+check timing (no delays are annotated), and it covers only what its tests exercise.
 
 ### Sign-off results
 
@@ -486,7 +487,8 @@ proved by its parts and no open tool stood in for the checker.
 | `cur_build_train_reduced`, synthesized, earlier tree (1,131,202 cells) | equivalence | not proved: no answer after 896 s, then stopped | `make signoff SIGNOFF_TOP=cur_build_train_reduced EQ_BUDGET=2400` |
 
 The two gate-level runs are of netlists synthesized from the tree before the hot-row cache was
-placed in the builds, run with a reference model that expects version 1.1. The whole-build
+placed in the builds, run with a reference model that expects version 1.1. `gls_cache` has run
+on the RTL only, because no netlist of the reduced build with the cache has been synthesized. The whole-build
 equivalence checks were not run again.
 
 ## Release 1.1
@@ -577,6 +579,17 @@ hang.
   first phase read, `cache_no_alloc` bounds the no-allocate job's hits, and the stale half of
   `cache_invalidate_start` accepts the old or the new row. The cache unit testbench cannot see
   line state, so in random traffic a hit lost to a spurious miss passes unseen there.
+- The testbench's row memories take a beat's data when the beat goes out, unless a test has them
+  take it when the AR is accepted, which only `cache_train_snoop_backward` and
+  `cache_train_snoop_forward` do. With data taken at the beat, no fill can be older than a write
+  snooped before its line was looked up, so the other tests cannot show a stale fill of a miss
+  that went to the port before its lookup ended. On this tree `cache_train_snoop_forward` has a
+  line written during the lookup of only 3 row reads (on both training builds), and no top-level
+  test can see whether a hit was waiting on the way that a miss needed.
+- In the inference variant memory does not change while jobs run, so a line that a fault leaves
+  valid or pinned shows only where a test counts hits or pin overflows exactly. `cache_flash_clear`
+  does so on every build, and the refill phase of `cache_fast_memory` and `gls_cache` only on
+  one-port builds.
 - Two test plan cover points are waived (`dv/coverage/cover_waivers.txt`): the cache's
   `c_hit_beside_memory_beat`, which the memory-first arbitration makes rare at the ports, and a
   cross of an out-of-range abort with port 2, which the coverage runs picked on the tree before
