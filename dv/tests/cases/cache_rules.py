@@ -144,11 +144,12 @@ def hit_queue(s):
 
 def flash_clear(s):
     """Table B has two one-line rows on every set, inside a pin window, and is read once, so
-    every B line is valid and pinned. A hot job on table A then fills lines of every set at a 1- to 6-cycle memory, and a command
-    lands in its middle. After an invalidation or a disable, a job that reads each B row once
-    must hit nothing. After an unpin of B's pinned lines, B's window is closed and a window over
-    table C (two lines a set) opens, and reading each C row once must pin every C line without a
-    pin overflow, which a pin of B left behind would cause."""
+    every B line is valid and pinned. A hot job on table A then fills lines of every set at a
+    1- to 6-cycle memory, and a command lands in its middle. After an invalidation or a
+    disable, a job that reads each B row once must hit nothing. After an unpin of B's pinned
+    lines, B's window is closed and a window over table C (two lines a set) opens, and reading
+    each C row once must pin every C line without a pin overflow, which a pin of B left behind
+    would cause."""
     observe(s)
     s.memory_timing(1, 6, 0, 0, 0)
     s.tready(100)
