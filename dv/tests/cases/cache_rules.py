@@ -47,8 +47,11 @@ def page_table(s, rows, dim, stride, row_fmt=m.ROW_FP32):
 def fast_memory(s):
     """FP32 rows of D = 1,024 (64 lines) at a stride of half a row, so that a row's first half
     can be valid while its second half is absent, beside hot one-line rows. The memory answers
-    in 1 to 4 cycles, far below the 70 cycles that a 64-line lookup takes, so every beat of a
-    long miss waits at the port until its lookup has finished."""
+    in 1 to 4 cycles, far below the 70 cycles that a 64-line lookup takes, so the beats of a
+    miss that leaves at its first line not valid are ready long before its lookup ends. The
+    runs are checked against the model, with the identity on every port, then a second pass of
+    half-valid reads must hit every beat on a one-port build, and a failing line behind valid
+    ones must fail every job that reads it."""
     observe(s)
     s.memory_timing(1, 4, 0, 0, 0)
     s.tready(100)
@@ -87,6 +90,20 @@ def fast_memory(s):
     s.tready(50)
     run_measured(s, "backpressure", [wide.job(s, wide_bags(16), log2_chunk=4),
                                      narrow.job(s, hot, log2_chunk=4, pool=m.POOL_MEAN)])
+
+    # A failing line behind valid ones is never kept: row 4's first half is valid from row 3's
+    # second read, and its line 42 answers SLVERR, so each job that reads row 4 fails
+    s.memory_timing(1, 4, 0, 0, 0)
+    s.tready(100)
+    s.cache_command(CMD_INVALIDATE)
+    run_measured(s, "error_prefix", [wide.job(s, [[3]])])
+    bad = wide.addr(4) + 42 * m.LINE
+    s.slverr(bad, bad + m.LINE - 1)
+    for _ in range(2):
+        result = s.submit(0, [wide.job(s, [[0], [4], [1]])])[0]
+        assert result.status == m.ST_READ_ERROR
+        s.expect_records(0, 1)
+    s.slverr_clear()
     s.check_stream_done()
     s.max_cycles = 600000
 
