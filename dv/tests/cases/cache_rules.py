@@ -338,45 +338,41 @@ def train_snoop_backward(s):
 
 
 def train_snoop_forward(s):
-    """FP32 rows of D = 1,000 on 4 KB pages leave 96 free bytes at the end of each page, and
-    their last line (62) holds the first 32 of them. Writer jobs write their pooled rows into
-    bytes 4,000 to 4,015 of two pages each, and the reader job queued behind each writer starts
-    with the rows of those pages (63-line reads), so the writes are snooped while the reader's
-    misses are still looked up. Reads take their data at the AR. Last, jobs read the written
-    bytes as their table and must see the writers' rows, which a fill of line 62 kept from
-    before a write would hide."""
+    """FP32 rows of D = 992 (3,968 bytes) at a stride of 7,936 bytes, each 32 bytes past a line,
+    so that 3,968 free bytes lie between two rows and share a line with the end of one and the
+    start of the next. The job that reads the rows writes its pooled row of bag k (also 3,968
+    bytes) into the free bytes behind row k. Bag k reads rows k, k - 2, k - 4 and k - 6, so a
+    row's first line is often invalid from the write behind the row before it while the write
+    behind the row itself is snooped during its lookup. Reads take their data at the AR. A
+    second job then reads the pooled rows as its table and must see them, which a fill kept
+    from before a write would hide."""
     observe(s, looked=1)
     fast_writes(s)
     s.tready(100)
     s.check_ids()
-    s.setup_ring(0, desc_size=32, cpl_size=32)
+    s.setup_ring(0, desc_size=8, cpl_size=8)
     start_cache(s)
-    pairs = 6
-    rows = 2 * pairs
-    source = SharedTable(s, rows=64, dim=4)
-    gaps = []
+    rows = 16
+    dim = 992
+    size = 4 * dim
+    stride = 2 * size
 
-    # Slow the writers' own reads, so that their writes land during the reader's first lookups
-    s.slow(source.base, source.addr(source.rows), 80)
-    for _ in range(2):
-        table = page_table(s, rows=rows, dim=1000, stride=PAGE)
-        gap = SharedTable(s, rows=rows, dim=4, stride=PAGE, base=table.base + 4000)
-        jobs = []
-        for k in range(pairs):
-            jobs.append(source.job(s, [[int(i) for i in s.rng.integers(0, source.rows, 2)] for _ in range(2)],
-                                   out_base=gap.addr(2 * k), out_stride=PAGE))
-            bags = [[2 * k + 1, 2 * k]]
-            bags += [[int(i) for i in s.rng.integers(0, rows, int(s.rng.integers(1, 4)))] for _ in range(8)]
-            jobs.append(table.job(s, bags, log2_chunk=4))
-        s.submit(0, jobs)
-        s.expect_records(0, len(jobs))
-        gaps.append((table, gap))
-    s.slow(0, 0, 0)
+    # Each round on its own pages, since the testbench allows no write into a finished job's rows
+    for k in range(2):
+        base = s.alloc.alloc((rows + 1) * stride + PAGE, PAGE) + 32
+        table = SharedTable(s, rows=rows, dim=dim, stride=stride, base=base)
+        pooled = SharedTable(s, rows=rows, dim=dim, stride=stride, base=base + size)
+        bags = []
+        for b in range(rows):
+            bag = [b - 2 * d for d in range(4) if b - 2 * d >= 0]
+            bags.append([int(i) for i in s.rng.permutation(bag)])
+        writer = table.job(s, bags, log2_chunk=4, out_base=pooled.base, out_stride=stride)
+        s.submit(0, [writer])
+        s.expect_records(0, 1)
 
-    # The written bytes as a table, and the readers' rows again
-    for k, (table, gap) in enumerate(gaps):
-        run_measured(s, f"gap{k}", [gap.job(s, [[i] for i in range(rows)] * 2),
-                                    table.job(s, [[i] for i in range(rows)])])
+        # The pooled rows as a table, and the rows again
+        run_measured(s, f"pooled{k}", [pooled.job(s, [[i] for i in range(rows)] * 2),
+                                       table.job(s, [[i] for i in range(rows)])])
     s.max_cycles = 2000000
 
 
@@ -392,5 +388,5 @@ TESTS = [
     dict(name="cache_train_snoop_backward", builds=TRAIN, seed=324, build=train_snoop_backward,
          doc="backward writes of rows that share lines snooped during neighbours' long lookups"),
     dict(name="cache_train_snoop_forward", builds=TRAIN, seed=325, build=train_snoop_forward,
-         doc="pooled rows written into the last line of long reads in flight, then read as a table"),
+         doc="pooled rows written between rows that reads in flight still look up, then read back"),
 ]

@@ -584,8 +584,9 @@ hang.
   `cache_train_snoop_forward` do. With data taken at the beat, no fill can be older than a write
   snooped before its line was looked up, so the other tests cannot show a stale fill of a miss
   that went to the port before its lookup ended. On this tree `cache_train_snoop_forward` has a
-  line written during the lookup of only 3 row reads (on both training builds), and no top-level
-  test can see whether a hit was waiting on the way that a miss needed.
+  line written during the lookup of only 3 row reads on the training build and 4 on the reduced
+  training build, and no top-level test can see whether a hit was waiting on the way that a miss
+  needed.
 - In the inference variant memory does not change while jobs run, so a line that a fault leaves
   valid or pinned shows only where a test counts hits or pin overflows exactly. `cache_flash_clear`
   does so on every build, and the refill phase of `cache_fast_memory` and `gls_cache` only on
