@@ -271,10 +271,22 @@ module cur_idx_chunks #(
   end
 
   // Report chunks whose first block is in, in fetch order
-  logic          order_valid;
-  logic [UW-1:0] order_head;
-  logic          order_ready;
-  logic          head_in;
+  // The report is registered from the head it will have next, with the arrivals of this cycle,
+  // because looking the queue's head up in the waiting table left too little of the cycle at the
+  // unit's output. The head of the queue sits in a register of its own ahead of the rest.
+  logic            order_push;
+  logic            order_valid;
+  logic [  UW-1:0] order_first;
+  logic            order_ready;
+  logic            head_valid_q;
+  logic [  UW-1:0] head_q;
+  logic            head_load;
+  logic            ready_valid_q;
+  logic [WinW-1:0] ready_win_q;
+  logic [     1:0] probe_in;
+
+  assign head_load  = !head_valid_q || (ready_valid_q && ready_ready_i);
+  assign order_push = fetch_accept && !(head_load && !order_valid);
 
   cur_fifo #(
       .data_t(logic [UW-1:0]),
@@ -282,21 +294,59 @@ module cur_idx_chunks #(
   ) u_order (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (fetch_accept),
+      .in_valid_i (order_push),
       .in_ready_o (order_ready),
       .in_data_i  (wait_free),
       .out_valid_o(order_valid),
-      .out_ready_i(ready_valid_o && ready_ready_i),
-      .out_data_o (order_head),
+      .out_ready_i(head_load),
+      .out_data_o (order_first),
       /* verilator lint_off PINCONNECTEMPTY */
       .count_o    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign head_in = wait_index_done_q[order_head]
-      && (wait_weight_done_q[order_head] || !wait_weights_q[order_head]);
-  assign ready_valid_o = order_valid && head_in;
-  assign ready_win_o = wait_win_q[order_head];
+  // Judge the present head and the next in the queue with this cycle's arrivals
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      logic [UW-1:0] probe;
+      logic [   1:0] arrived;
+      probe = (c == 0) ? head_q : order_first;
+      for (int s = 0; s < 2; s++) begin
+        arrived[s] = arrive_valid_i[s] && !arrive_i[s].granted && arrive_i[s].block_done
+            && (arrive_i[s].ctx == CtxW'(probe));
+      end
+      probe_in[c] = (wait_index_done_q[probe] || arrived[0])
+          && (wait_weight_done_q[probe] || arrived[1] || !wait_weights_q[probe]);
+    end
+  end
+
+  // Move the head and register the report; a chunk fetched into an empty queue is not in yet
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q  <= 1'b0;
+      head_q        <= '0;
+      ready_valid_q <= 1'b0;
+    end else begin
+      if (head_load) begin
+        head_valid_q  <= order_valid || fetch_accept;
+        head_q        <= order_valid ? order_first : wait_free;
+        ready_valid_q <= order_valid && probe_in[1];
+      end else begin
+        ready_valid_q <= probe_in[0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_load) begin
+      ready_win_q <= wait_win_q[order_first];
+    end else begin
+      ready_win_q <= wait_win_q[head_q];
+    end
+  end
+
+  assign ready_valid_o = ready_valid_q;
+  assign ready_win_o   = ready_win_q;
 
   // Take grants and cancels
   logic [GW-1:0] grant_target;
@@ -629,6 +679,22 @@ module cur_idx_chunks #(
 
   a_order_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_accept |-> order_ready);
+
+  // The registered report must equal the lookup of the present head
+  a_ready_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_valid_o == (head_valid_q && wait_index_done_q[head_q]
+      && (wait_weight_done_q[head_q] || !wait_weights_q[head_q])));
+
+  a_ready_win_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_valid_o |-> ready_win_o == wait_win_q[head_q]);
+
+  a_head_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !head_valid_q |-> !order_valid);
+
+  a_head_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_valid_q |-> wait_used_q[head_q]);
 
   a_deliver_eligible :
   assert property (@(posedge clk_i) disable iff (!rst_ni) deliver |-> eligible[deliver_group]);
