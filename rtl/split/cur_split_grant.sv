@@ -40,7 +40,8 @@ module cur_split_grant #(
   localparam int unsigned P = Cfg.ports;
   localparam int unsigned S = Cfg.slots;
   localparam int unsigned Windows = Cfg.window;
-  localparam int unsigned Quarters = (R + 3) / 4;
+  localparam int unsigned Levels = $clog2(R);
+  localparam int unsigned Leaves = 1 << Levels;
   localparam int unsigned WorkW = 24;
   localparam int unsigned LinesW = InChunkW + LineW + 1;
   localparam int unsigned LaneLog2 = $clog2(Cfg.lanes);
@@ -131,7 +132,7 @@ module cur_split_grant #(
     if (ready_take) g1_win_q <= ready_win_i;
   end
 
-  // Chunk being placed, in two phases: quarter winners, then the final choice
+  // Chunk being placed, in two phases: each reducer's free group, then the choice by least work
   logic                  g2_valid_q;
   logic                  g2_phase_q;
   logic   [    WinW-1:0] g2_win_q;
@@ -206,75 +207,78 @@ module cur_split_grant #(
     end
   end
 
-  // Pick quarter winners by least work
-  logic [Quarters-1:0]                quarter_valid_q;
-  logic [Quarters-1:0][     RedW-1:0] quarter_reducer_q;
-  logic [Quarters-1:0][    WorkW-1:0] quarter_work_q;
-  logic [Quarters-1:0][$clog2(S)-1:0] quarter_base_q;
-  logic [Quarters-1:0]                quarter_valid;
-  logic [Quarters-1:0][     RedW-1:0] quarter_reducer;
-  logic [Quarters-1:0][    WorkW-1:0] quarter_work;
-  logic [Quarters-1:0][$clog2(S)-1:0] quarter_base;
+  // Register each reducer's free group, and compare the work of every pair of reducers meanwhile
+  logic [     R-1:0]                has_q;
+  logic [     R-1:0][$clog2(S)-1:0] base_q;
+  logic [Leaves-1:0][   Leaves-1:0] less_q;
 
-  always_comb begin
-    for (int q = 0; q < Quarters; q++) begin
-      quarter_valid[q]   = 1'b0;
-      quarter_reducer[q] = '0;
-      quarter_work[q]    = '0;
-      quarter_base[q]    = '0;
-      for (int i = 3; i >= 0; i--) begin
-        int r;
-        r = q * 4 + i;
-        if ((r < R) && has[r] && (!quarter_valid[q] || (work_q[r] <= quarter_work[q]))) begin
-          quarter_valid[q]   = 1'b1;
-          quarter_reducer[q] = RedW'(r);
-          quarter_work[q]    = work_q[r];
-          quarter_base[q]    = base[r];
+  assign found = has != '0;
+
+  always_ff @(posedge clk_i) begin
+    if (g2_valid_q && !g2_phase_q) begin
+      has_q  <= has;
+      base_q <= base;
+    end
+  end
+
+  // Reset the compares, so that those of no pair hold zero and synthesis drops them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      less_q <= '0;
+    end else if (g2_valid_q && !g2_phase_q) begin
+      for (int a = 0; a < Leaves; a++) begin
+        for (int b = 0; b < Leaves; b++) begin
+          less_q[a][b] <= (a < b) && (b < R) && (work_q[b%R] < work_q[a%R]);
         end
       end
     end
   end
 
-  assign found = quarter_valid != '0;
+  // Choose by least work in a balanced tree, the lower reducer on a tie
+  logic [        R-1:0][PortW-1:0] reducer_port;
+  logic                            pick_valid;
+  logic [     RedW-1:0]            pick_reducer;
+  logic [        R-1:0]            pick_one;
+  logic [$clog2(S)-1:0]            pick_base;
+  logic [    PortW-1:0]            pick_port;
 
-  always_ff @(posedge clk_i) begin
-    if (g2_valid_q && !g2_phase_q) begin
-      quarter_valid_q   <= quarter_valid;
-      quarter_reducer_q <= quarter_reducer;
-      quarter_work_q    <= quarter_work;
-      quarter_base_q    <= quarter_base;
-    end
-  end
-
-  // Pick among the quarter winners
-  logic                 pick_valid;
-  logic [     RedW-1:0] pick_reducer;
-  logic [    WorkW-1:0] pick_work;
-  logic [$clog2(S)-1:0] pick_base;
-  logic [    PortW-1:0] pick_port;
-
+  // Every reducer on the right of a node has a higher index than those on its left, so the node
+  // needs only the registered compare of its two winners.
   always_comb begin
-    pick_valid   = 1'b0;
-    pick_reducer = '0;
-    pick_work    = '0;
-    pick_base    = '0;
-    for (int q = Quarters - 1; q >= 0; q--) begin
-      if (quarter_valid_q[q] && (!pick_valid || (quarter_work_q[q] <= pick_work))) begin
-        pick_valid   = 1'b1;
-        pick_reducer = quarter_reducer_q[q];
-        pick_work    = quarter_work_q[q];
-        pick_base    = quarter_base_q[q];
+    logic [Leaves-1:0]                valid;
+    logic [Leaves-1:0][   Levels-1:0] index;
+    logic [Leaves-1:0][$clog2(S)-1:0] slot;
+    logic [Leaves-1:0][    PortW-1:0] port;
+    for (int i = 0; i < Leaves; i++) begin
+      valid[i] = (i < R) && has_q[i%R];
+      index[i] = Levels'(i);
+      slot[i]  = base_q[i%R];
+      port[i]  = reducer_port[i%R];
+    end
+    for (int level = 1; level <= Levels; level++) begin
+      for (int i = 0; i < (Leaves >> level); i++) begin
+        logic right;
+        right = valid[2*i+1] && (!valid[2*i] || less_q[index[2*i]][index[2*i+1]]);
+        valid[i] = valid[2*i] || valid[2*i+1];
+        index[i] = right ? index[2*i+1] : index[2*i];
+        slot[i] = right ? slot[2*i+1] : slot[2*i];
+        port[i] = right ? port[2*i+1] : port[2*i];
       end
     end
+    pick_valid   = valid[0];
+    pick_reducer = RedW'(index[0]);
+    pick_base    = slot[0];
+    pick_port    = port[0];
+  end
+
+  for (genvar r = 0; r < R; r++) begin : g_pick_one
+    assign pick_one[r] = pick_reducer == RedW'(r);
   end
 
   // Send each chunk through its reducer's port, or where several ports feed the reducer, the one
   // with fewer beats granted and not yet drained
-  logic [R-1:0][ PortW-1:0] reducer_port;
   logic [R-1:0][LinesW-1:0] group_released_beats;
-  logic [R-1:0][ PortW-1:0] group_released_port;
-
-  assign pick_port = reducer_port[pick_reducer];
+  logic [R-1:0][PortW-1:0] group_released_port;
 
   // Multiply in the cycle after the chunk arrives, which is always before its grant
   logic [LinesW-1:0] g2_beats_q;
@@ -306,9 +310,11 @@ module cur_split_grant #(
     end
   end
 
-  logic take;
+  logic         take;
+  logic [R-1:0] take_one;
 
-  assign take = grant_push && !g2_cancel_q;
+  assign take     = grant_push && !g2_cancel_q;
+  assign take_one = take ? pick_one : '0;
 
   // Count beats per port and choose ports
   if (R < P) begin : g_port_choice
@@ -387,6 +393,7 @@ module cur_split_grant #(
       for (int r = 0; r < R; r++) begin
         logic [     S-1:0] free;
         logic [ WorkW-1:0] active;
+        logic [ WorkW-1:0] active_taken;
         logic [ WorkW-1:0] done;
         logic [LinesW-1:0] released;
         logic [ SlotW-1:0] drained;
@@ -411,25 +418,31 @@ module cur_split_grant #(
           tenant_head_q[r][drained[$clog2(S)-1:0]] <= !tenant_head_q[r][drained[$clog2(S)-1:0]];
         end
         for (int b = 0; b < S; b++) begin
-          tenants_q[r][b] <= tenants_q[r][b]
-              + TenantW'(take && (pick_reducer == RedW'(r)) && (pick_base == ($clog2(S))'(b))) -
+          tenants_q[r][b] <=
+              tenants_q[r][b] + TenantW'(take_one[r] && (base_q[r] == ($clog2(S))'(b))) -
               TenantW'(slot_free_valid_i[r] && (drained == SlotW'(b)));
         end
-        if (take && (pick_reducer == RedW'(r))) begin
-          free   = free & ~(group_mask << pick_base);
-          active = active + WorkW'(g2_lines_q);
+        if (take_one[r]) begin
+          free = free & ~(group_mask << base_q[r]);
         end
+
+        // Work with and without this cycle's grant, chosen last, since the choice settles late
+        active_taken = active + WorkW'(g2_lines_q);
         free_q[r]   <= free;
-        active_q[r] <= active;
+        active_q[r] <= take_one[r] ? active_taken : active;
         done_q[r]   <= done;
-        work_q[r]   <= (active > done) ? active - done : '0;
+        if (take_one[r]) begin
+          work_q[r] <= (active_taken > done) ? active_taken - done : '0;
+        end else begin
+          work_q[r] <= (active > done) ? active - done : '0;
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (take) begin
-      group_log2_q[pick_reducer][pick_base] <= g2_log2_group_q;
+    for (int r = 0; r < R; r++) begin
+      if (take_one[r]) group_log2_q[r][base_q[r]] <= g2_log2_group_q;
     end
   end
 
@@ -444,9 +457,16 @@ module cur_split_grant #(
     assign drained_tenant = tenant_head_q[r][drained_base];
     assign group_released[r] = lines_q[drained_base][drained_tenant];
 
+    // Write at the reducer's own free group, which is the grant's slot when it is chosen
+    logic [$clog2(S)-1:0] taken_base;
+    logic                 taken_tenant;
+
+    assign taken_base   = base_q[r];
+    assign taken_tenant = tenant_head_q[r][taken_base] ^ (tenants_q[r][taken_base] != '0);
+
     always_ff @(posedge clk_i) begin
-      if (take && (pick_reducer == RedW'(r))) begin
-        lines_q[pick_base][tenant_head_q[r][pick_base]^(tenants_q[r][pick_base]!='0)] <= g2_lines_q;
+      if (take_one[r]) begin
+        lines_q[taken_base][taken_tenant] <= g2_lines_q;
       end
     end
 
@@ -459,10 +479,9 @@ module cur_split_grant #(
       assign group_released_port[r]  = port_q[drained_base][drained_tenant];
 
       always_ff @(posedge clk_i) begin
-        if (take && (pick_reducer == RedW'(r))) begin
-          beats_q[pick_base][tenant_head_q[r][pick_base]^(tenants_q[r][pick_base]!='0)] <=
-              g2_beats_q;
-          port_q[pick_base][tenant_head_q[r][pick_base]^(tenants_q[r][pick_base]!='0)] <= pick_port;
+        if (take_one[r]) begin
+          beats_q[taken_base][taken_tenant] <= g2_beats_q;
+          port_q[taken_base][taken_tenant]  <= pick_port;
         end
       end
     end else begin : g_port_single
@@ -512,6 +531,13 @@ module cur_split_grant #(
 
   a_take_found :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> pick_valid);
+
+  // A group found in the first phase must still be free and have room in the second
+  a_found_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      g2_valid_q && g2_phase_q && !g2_cancel_q |->
+      (free_q[pick_reducer] & (group_mask << pick_base)) == (group_mask << pick_base)
+      && tenants_q[pick_reducer][pick_base] != TenantW'(Tenants));
 
   a_grant_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
