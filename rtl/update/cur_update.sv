@@ -221,17 +221,22 @@ module cur_update #(
   end
 
   // Compute row and state addresses. The row multiply takes 16x8 partial products, then 16x16
-  // products, then the cross terms and the full product. The stride is taken from the job table a
-  // cycle ahead, with the claim, to keep the table select out of the partial products.
+  // products, then the cross terms beside the table base added to the outer products. The stride
+  // and the base are taken from the job table a cycle ahead, to keep the table select out of the
+  // adds. The low half's carries reach the high half a stage later, so no stage of the row
+  // address holds more than one 32-bit add.
   logic   [      31:0]                 stride_q;
   logic   [Stages-1:0]                 pipe_valid_q;
   logic   [Stages-1:0][HazW-1:0]       pipe_entry_q;
   claim_t [Stages-1:0]                 pipe_claim_q;
   logic   [       1:0][     3:0][23:0] part_q;
   logic   [       1:0][     1:0][31:0] prod_q;
+  logic   [ AddrW-1:0]                 base_q;
   logic   [      32:0]                 mid_q;
-  logic   [      63:0]                 outer_q;
-  logic   [      63:0]                 product_q;
+  logic   [      32:0]                 low_q;
+  logic   [      31:0]                 high_q;
+  logic   [      33:0]                 low_sum_q;
+  logic   [      31:0]                 high_sum_q;
   logic   [ AddrW-1:0]                 row_addr_q;
   logic   [ AddrW-1:0]                 state_addr_q;
 
@@ -261,10 +266,13 @@ module cur_update #(
         prod_q[h][k] <= 32'(part_q[h][2*k]) + {part_q[h][2*k+1], 8'd0};
       end
     end
+    base_q       <= desc.table_base;
     mid_q        <= 33'(prod_q[0][1]) + 33'(prod_q[1][0]);
-    outer_q      <= {prod_q[1][1], prod_q[0][0]};
-    product_q    <= outer_q + {15'd0, mid_q, 16'd0};
-    row_addr_q   <= desc.table_base + product_q;
+    low_q        <= 33'(prod_q[0][0]) + 33'(base_q[31:0]);
+    high_q       <= prod_q[1][1] + base_q[63:32];
+    low_sum_q    <= 34'(low_q) + 34'({mid_q[15:0], 16'd0});
+    high_sum_q   <= high_q + 32'(mid_q[32:16]);
+    row_addr_q   <= {high_sum_q + 32'(low_sum_q[33:32]), low_sum_q[31:0]};
     state_addr_q <= desc.state_base + {30'd0, pipe_claim_q[4].index, 2'b00};
   end
 

@@ -51,7 +51,7 @@ module cur_update_row #(
   localparam int unsigned RateStage = MulStages;
   localparam int unsigned SubStage = RateStage + MulStages;
   localparam int unsigned LastStage = SubStage + AddStages;
-  localparam int unsigned GroupLanes = 2;
+  localparam int unsigned GroupLanes = 1;
   localparam int unsigned Groups = Lanes / GroupLanes;
 
   typedef struct packed {
@@ -401,7 +401,7 @@ module cur_update_row #(
   logic   [   SubStage:0][LineDataW-1:0] value_q;
   logic   [LineDataW-1:0]                grad_q;
   logic   [RateStage-1:0][      FpW-1:0] rate_q;
-  // Copies of the broadcast operands for every pair of lanes, kept apart in synthesis
+  // Copies of the broadcast operands for every lane, kept apart in synthesis
   (* keep *)logic   [   Groups-1:0][      FpW-1:0] scale_copy_q;
   (* keep *)logic   [   Groups-1:0][      FpW-1:0] rate_copy_q;
 
