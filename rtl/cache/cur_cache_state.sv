@@ -163,7 +163,13 @@ module cur_cache_state #(
   end
 
 `ifndef SYNTHESIS
+  // A burst may meet each set only once. The shipped builds have at least 64 sets for bursts of
+  // up to 64 lines, and the formal harness builds 2 sets and keeps its bursts within 2 lines.
+`ifdef FORMAL
+  initial assert (Sets >= 2 && (Sets & (Sets - 1)) == 0);
+`else
   initial assert (Sets >= 64 && (Sets & (Sets - 1)) == 0);
+`endif
 
   // Shadow of the owner of each pending line
   logic [RowIdW-1:0] owner_q[Sets][CacheWays];
