@@ -24,7 +24,7 @@ prep -top cur_cache_victim_formal
 victim: chformal -assert -remove t:$check c:u_victim_props.a_victim_free %d c:u_victim_props.a_valid_by_fill %d c:u_victim_props.a_pin_limit %d
 fill: chformal -assert -remove t:$check c:u_fill_props.a_fill_aligned %d c:u_fill_props.a_stale_not_valid %d
 cover: chformal -assert -remove
-cover: chformal -cover -remove c:c_replace_valid c:c_no_candidate c:u_fill_props.c_stale_fill
+cover: chformal -cover -remove c:c_replace_valid c:c_no_candidate c:c_busy_or_pinned c:c_snoop_pending c:u_fill_props.c_stale_fill c:u_snoop_props.c_late_lookup
 
 [files]
 ../rtl/cur_pkg.sv

@@ -323,34 +323,233 @@ module cur_cache_checks #(
 endmodule
 
 `ifdef FORMAL
-// Cache under proof at the smallest build, 256 lines in 64 sets, with reads of up to four lines
-// under four IDs and snoops of up to four lines
-module cur_cache_victim_formal #(
+// Snoop margin in a form the proof takes. It follows one line, which the solver chooses, where
+// a_no_hit_after_snoop in cur_cache follows every line with a shadow and a burst history, and it
+// counts cycles in CycleW bits, so a_cycle_room fails a proof that runs past the count.
+module cur_cache_snoop_props #(
+    parameter  int unsigned Sets      = 2,
     parameter  int unsigned Ids       = 4,
-    parameter  int unsigned MaxLines  = 4,
+    parameter  int unsigned CycleW    = 5,
+    localparam int unsigned SetW      = $clog2(Sets),
+    localparam int unsigned IdW       = $clog2(Ids),
     localparam int unsigned LineAddrW = cur_pkg::AddrW - 6
 ) (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input cur_pkg::row_axi_req_t rob_req_i,
-    input cur_pkg::cache_ar_t    rob_ar_side_i,
-    input cur_pkg::row_axi_rsp_t mem_rsp_i,
-    input cur_pkg::cache_ctrl_t  ctrl_i,
-    input cur_pkg::cache_cmd_t   cmd_i,
-    input logic                  snoop_valid_i,
-    input cur_pkg::snoop_t       snoop_i
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input logic            [      LineAddrW-1:0] watch_line_i,
+    input logic                                  accept_i,
+    input logic            [cur_pkg::RowIdW-1:0] accept_id_i,
+    input logic                                  snoop_valid_i,
+    input logic                                  snoop_ready_o,
+    input cur_pkg::snoop_t                       snoop_i,
+    input logic                                  commit_i,
+    input logic            [           SetW-1:0] commit_set_i,
+    input logic            [      LineAddrW-1:0] commit_line_i,
+    input logic                                  alloc_i,
+    input logic            [                1:0] alloc_way_i,
+    input logic            [cur_pkg::RowIdW-1:0] alloc_id_i,
+    input logic                                  hit_i,
+    input logic            [                1:0] hit_way_i
 );
 
   import cur_pkg::*;
 
-  localparam cfg_t Cfg = CfgReduced;
-  localparam int unsigned Sets = Cfg.cache_lines / CacheWays;
-  localparam int unsigned IdW = $clog2(Ids);
+  // Tell whether a burst holds a line
+  function automatic logic burst_holds(snoop_t burst, logic [LineAddrW-1:0] line);
+    logic [LineAddrW-1:0] first;
+    first = burst.line;
+    return first[LineAddrW-1:6] == line[LineAddrW-1:6] && line[5:0] >= first[5:0] &&
+        32'(line[5:0]) <= 32'(first[5:0]) + 32'(burst.len);
+  endfunction
 
-  row_axi_rsp_t rob_rsp;
-  row_axi_req_t mem_req;
-  cache_cnt_t   cnt;
-  logic         snoop_ready;
+  // Cycles, handshakes and the first cycle of the burst in progress
+  logic [CycleW-1:0] cycle_q;
+  logic [CycleW-1:0] accept_cycle_q[Ids];
+  logic              in_burst_q;
+  logic [CycleW-1:0] burst_start_q;
+  logic [CycleW-1:0] burst_start;
+  logic              watched_done;
+  logic [  SetW-1:0] watch_set;
+  logic [   IdW-1:0] accept_index;
+  logic [   IdW-1:0] read_index;
+
+  assign burst_start  = in_burst_q ? burst_start_q : cycle_q;
+  assign watched_done = snoop_valid_i && snoop_ready_o && burst_holds(snoop_i, watch_line_i);
+  assign watch_set    = watch_line_i[SetW-1:0];
+  assign accept_index = accept_id_i[IdW-1:0];
+  assign read_index   = alloc_id_i[IdW-1:0];
+
+  // Each read: the acknowledge of the first burst with the watched line that began no earlier
+  // than the read's handshake
+  logic [   Ids-1:0] met_q;
+  logic [CycleW-1:0] met_cycle_q   [Ids];
+  logic              met_now;
+  logic [CycleW-1:0] met_now_cycle;
+
+  assign met_now = met_q[read_index] || (watched_done && burst_start >= accept_cycle_q[read_index]);
+  assign met_now_cycle = met_q[read_index] ? met_cycle_q[read_index] : cycle_q;
+
+  // Ways of the watched line's set that hold the watched line, as the shadow in cur_cache
+  logic [CacheWays-1:0] holds_q;
+  logic [CacheWays-1:0] stale_q;
+  logic [CacheWays-1:0] snooped_q;
+  logic [   CycleW-1:0] fill_accept_q [CacheWays];
+  logic [   CycleW-1:0] stale_cycle_q [CacheWays];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q       <= '0;
+      in_burst_q    <= 1'b0;
+      burst_start_q <= '0;
+      met_q         <= '0;
+      holds_q       <= '0;
+      stale_q       <= '0;
+      snooped_q     <= '0;
+      for (int i = 0; i < Ids; i++) begin
+        accept_cycle_q[i] <= '0;
+        met_cycle_q[i]    <= '0;
+      end
+      for (int w = 0; w < CacheWays; w++) begin
+        fill_accept_q[w] <= '0;
+        stale_cycle_q[w] <= '0;
+      end
+    end else begin
+      if (cycle_q != '1) begin
+        cycle_q <= cycle_q + 1'b1;
+      end
+      if (snoop_valid_i && !in_burst_q) begin
+        burst_start_q <= cycle_q;
+      end
+      in_burst_q <= snoop_valid_i && !snoop_ready_o;
+
+      // Note each handshake, and the first burst with the line that each read may predate
+      for (int i = 0; i < Ids; i++) begin
+        if (accept_i && accept_index == IdW'(i)) begin
+          accept_cycle_q[i] <= cycle_q;
+          met_q[i]          <= watched_done && !in_burst_q;
+          met_cycle_q[i]    <= cycle_q;
+        end else if (watched_done && !met_q[i] && burst_start >= accept_cycle_q[i]) begin
+          met_q[i]       <= 1'b1;
+          met_cycle_q[i] <= cycle_q;
+        end
+      end
+
+      // Mark the watched line stale at the acknowledge of a burst its read began before
+      for (int w = 0; w < CacheWays; w++) begin
+        if (watched_done && holds_q[w] && !stale_q[w] && fill_accept_q[w] <= burst_start) begin
+          stale_q[w]       <= 1'b1;
+          snooped_q[w]     <= 1'b1;
+          stale_cycle_q[w] <= cycle_q;
+        end
+      end
+
+      // Follow an allocation in the watched set, stale at once if its read predates a burst
+      // with the line that has been acknowledged
+      if (commit_i && alloc_i && commit_set_i == watch_set) begin
+        holds_q[alloc_way_i]       <= commit_line_i == watch_line_i;
+        fill_accept_q[alloc_way_i] <= accept_cycle_q[read_index];
+        stale_q[alloc_way_i]       <= met_now;
+        snooped_q[alloc_way_i]     <= 1'b0;
+        stale_cycle_q[alloc_way_i] <= met_now_cycle;
+      end
+    end
+  end
+
+  // No read accepted after the line turned stale hits it. The cover looks for the closest case,
+  // a lookup of the line by a read accepted in the cycle after the acknowledge that made the
+  // allocated line stale.
+  logic stale_hit;
+  logic late_lookup;
+
+  assign stale_hit = hit_i && commit_set_i == watch_set && holds_q[hit_way_i] &&
+      stale_q[hit_way_i] && accept_cycle_q[read_index] > stale_cycle_q[hit_way_i];
+
+  always_comb begin
+    late_lookup = 1'b0;
+    for (int w = 0; w < CacheWays; w++) begin
+      if (commit_i && commit_line_i == watch_line_i && holds_q[w] && snooped_q[w] &&
+          accept_cycle_q[read_index] == stale_cycle_q[w] + 1'b1) begin
+        late_lookup = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      a_no_hit_after_snoop : assert (!stale_hit);
+      a_cycle_room : assert (cycle_q != '1);
+      c_late_lookup : cover (late_lookup);
+    end
+  end
+
+endmodule
+
+// Cache under proof, with reads and snoops of up to MaxLines lines under Ids IDs. The default is
+// the smallest build, 256 lines in 64 sets. With 8 lines in 2 sets and bursts of up to 2 lines, a
+// burst still meets each set at most once, as a burst of up to 64 lines does in a shipped build.
+// StablePins holds the pin windows from reset on.
+module cur_cache_victim_formal #(
+    parameter  int unsigned Lines      = 256,
+    parameter  int unsigned Ids        = 4,
+    parameter  int unsigned MaxLines   = 4,
+    parameter  bit          StablePins = 1'b0,
+    parameter  int unsigned AddrBits   = cur_pkg::AddrW,
+    localparam int unsigned LineAddrW  = cur_pkg::AddrW - 6
+) (
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input cur_pkg::row_axi_req_t                 rob_req_i,
+    input cur_pkg::cache_ar_t                    rob_ar_side_i,
+    input cur_pkg::row_axi_rsp_t                 mem_rsp_i,
+    input cur_pkg::cache_ctrl_t                  ctrl_i,
+    input cur_pkg::cache_cmd_t                   cmd_i,
+    input logic                                  snoop_valid_i,
+    input cur_pkg::snoop_t                       snoop_i,
+    input logic                  [LineAddrW-1:0] watch_line_i
+);
+
+  import cur_pkg::*;
+
+  // Take the reduced build with the cache size of the proof
+  function automatic cfg_t proof_cfg(int unsigned lines);
+    cfg_t cfg;
+    cfg = CfgReduced;
+    cfg.cache_lines = lines;
+    return cfg;
+  endfunction
+
+  localparam cfg_t Cfg = proof_cfg(Lines);
+  localparam int unsigned Sets = Lines / CacheWays;
+  localparam int unsigned IdW = $clog2(Ids);
+  localparam logic [31:0] LinesMask = (AddrBits >= 37) ? '1 : 32'((64'd1 << (AddrBits - 5)) - 1);
+
+  row_axi_req_t                 rob_req;
+  snoop_t                       snoop;
+  cache_ctrl_t                  ctrl;
+  logic         [LineAddrW-1:0] watch_line;
+  row_axi_rsp_t                 rob_rsp;
+  row_axi_req_t                 mem_req;
+  row_axi_rsp_t                 mem_rsp;
+  cache_cnt_t                   cnt;
+  logic                         snoop_ready;
+
+  // Give the cache read IDs of IdW bits and addresses of AddrBits bits, so that the other IDs
+  // and the upper address bits are constant and drop out of the proof
+  always_comb begin
+    rob_req         = rob_req_i;
+    rob_req.ar.id   = RowIdW'(rob_req_i.ar.id[IdW-1:0]);
+    rob_req.ar.addr = AddrW'(rob_req_i.ar.addr[AddrBits-1:0]);
+    mem_rsp         = mem_rsp_i;
+    mem_rsp.r.id    = RowIdW'(mem_rsp_i.r.id[IdW-1:0]);
+    snoop           = snoop_i;
+    snoop.line      = LineAddrW'(snoop_i.line[AddrBits-1:6]);
+    ctrl            = ctrl_i;
+    for (int w = 0; w < PinWindows; w++) begin
+      ctrl.pin[w].base  = LineAddrW'(ctrl_i.pin[w].base[AddrBits-1:6]);
+      ctrl.pin[w].lines = ctrl_i.pin[w].lines & LinesMask;
+    end
+    watch_line = LineAddrW'(watch_line_i[AddrBits-7:0]);
+  end
 
   cur_cache #(
       .Cfg (Cfg),
@@ -358,17 +557,17 @@ module cur_cache_victim_formal #(
   ) u_cache (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .rob_req_i    (rob_req_i),
+      .rob_req_i    (rob_req),
       .rob_ar_side_i(rob_ar_side_i),
       .rob_rsp_o    (rob_rsp),
       .mem_req_o    (mem_req),
-      .mem_rsp_i    (mem_rsp_i),
-      .ctrl_i       (ctrl_i),
+      .mem_rsp_i    (mem_rsp),
+      .ctrl_i       (ctrl),
       .cmd_i        (cmd_i),
       .cnt_o        (cnt),
       .snoop_valid_i(snoop_valid_i),
       .snoop_ready_o(snoop_ready),
-      .snoop_i      (snoop_i)
+      .snoop_i      (snoop)
   );
 
   cur_cache_victim_props #(
@@ -405,11 +604,11 @@ module cur_cache_victim_formal #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .mem_req_o    (mem_req),
-      .mem_rsp_i    (mem_rsp_i),
+      .mem_rsp_i    (mem_rsp),
       .cmd_i        (cmd_i),
       .snoop_valid_i(snoop_valid_i),
       .snoop_ready_o(snoop_ready),
-      .snoop_i      (snoop_i),
+      .snoop_i      (snoop),
       .fill_i       (u_cache.g_cache.fill),
       .fill_set_i   (u_cache.g_cache.fill_set),
       .fill_way_i   (u_cache.g_cache.fill_way),
@@ -417,17 +616,41 @@ module cur_cache_victim_formal #(
       .valid_q      (u_cache.g_cache.u_state.valid_q)
   );
 
+  cur_cache_snoop_props #(
+      .Sets(Sets),
+      .Ids (Ids)
+  ) u_snoop_props (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .watch_line_i (watch_line),
+      .accept_i     (rob_req.ar_valid && rob_rsp.ar_ready),
+      .accept_id_i  (rob_req.ar.id),
+      .snoop_valid_i(snoop_valid_i),
+      .snoop_ready_o(snoop_ready),
+      .snoop_i      (snoop),
+      .commit_i     (u_cache.g_cache.commit),
+      .commit_set_i (u_cache.g_cache.commit_set),
+      .commit_line_i(u_cache.g_cache.commit_line),
+      .alloc_i      (u_cache.g_cache.alloc),
+      .alloc_way_i  (u_cache.g_cache.alloc_way),
+      .alloc_id_i   (u_cache.g_cache.alloc_id),
+      .hit_i        (u_cache.g_cache.hit),
+      .hit_way_i    (u_cache.g_cache.hit_way)
+  );
+
   // Environment: reset once, then the reorder buffer, memory and write port by their contracts
-  logic                reset_done = 1'b0;
-  logic                rob_wait_q = 1'b0;
-  logic                mem_wait_q = 1'b0;
-  logic                snoop_wait_q = 1'b0;
-  row_ar_t             rob_ar_q;
-  cache_ar_t           rob_side_q;
-  row_r_t              mem_r_q;
-  snoop_t              snoop_q;
-  logic      [Ids-1:0] rob_busy_q = '0;
-  logic      [    6:0] mem_left_q          [Ids];
+  logic                        reset_done = 1'b0;
+  logic                        rob_wait_q = 1'b0;
+  logic                        mem_wait_q = 1'b0;
+  logic                        snoop_wait_q = 1'b0;
+  row_ar_t                     rob_ar_q;
+  cache_ar_t                   rob_side_q;
+  row_r_t                      mem_r_q;
+  snoop_t                      snoop_q;
+  logic        [LineAddrW-1:0] watch_line_q;
+  cache_ctrl_t                 ctrl_q;
+  logic        [      Ids-1:0] rob_busy_q = '0;
+  logic        [          6:0] mem_left_q          [Ids];
 
   initial begin
     for (int i = 0; i < Ids; i++) begin
@@ -440,27 +663,29 @@ module cur_cache_victim_formal #(
   logic mem_ar_fire;
   logic mem_r_fire;
 
-  assign rob_ar_fire = rob_req_i.ar_valid && rob_rsp.ar_ready;
-  assign rob_r_last  = rob_rsp.r_valid && rob_req_i.r_ready && rob_rsp.r.last;
-  assign mem_ar_fire = mem_req.ar_valid && mem_rsp_i.ar_ready;
-  assign mem_r_fire  = mem_rsp_i.r_valid && mem_req.r_ready;
+  assign rob_ar_fire = rob_req.ar_valid && rob_rsp.ar_ready;
+  assign rob_r_last  = rob_rsp.r_valid && rob_req.r_ready && rob_rsp.r.last;
+  assign mem_ar_fire = mem_req.ar_valid && mem_rsp.ar_ready;
+  assign mem_r_fire  = mem_rsp.r_valid && mem_req.r_ready;
 
   always @(posedge clk_i) begin
     reset_done   <= 1'b1;
-    rob_wait_q   <= rst_ni && rob_req_i.ar_valid && !rob_rsp.ar_ready;
-    rob_ar_q     <= rob_req_i.ar;
+    rob_wait_q   <= rst_ni && rob_req.ar_valid && !rob_rsp.ar_ready;
+    rob_ar_q     <= rob_req.ar;
     rob_side_q   <= rob_ar_side_i;
-    mem_wait_q   <= rst_ni && mem_rsp_i.r_valid && !mem_req.r_ready;
-    mem_r_q      <= mem_rsp_i.r;
+    mem_wait_q   <= rst_ni && mem_rsp.r_valid && !mem_req.r_ready;
+    mem_r_q      <= mem_rsp.r;
     snoop_wait_q <= rst_ni && snoop_valid_i && !snoop_ready;
-    snoop_q      <= snoop_i;
+    snoop_q      <= snoop;
+    watch_line_q <= watch_line;
+    ctrl_q       <= ctrl;
     if (rst_ni) begin
       for (int i = 0; i < Ids; i++) begin
-        if (rob_ar_fire && rob_req_i.ar.id == RowIdW'(i)) rob_busy_q[i] <= 1'b1;
+        if (rob_ar_fire && rob_req.ar.id == RowIdW'(i)) rob_busy_q[i] <= 1'b1;
         if (rob_r_last && rob_rsp.r.id == RowIdW'(i)) rob_busy_q[i] <= 1'b0;
         if (mem_ar_fire && mem_req.ar.id == RowIdW'(i)) begin
           mem_left_q[i] <= 7'(mem_req.ar.len) + 7'd1;
-        end else if (mem_r_fire && mem_rsp_i.r.id == RowIdW'(i)) begin
+        end else if (mem_r_fire && mem_rsp.r.id == RowIdW'(i)) begin
           mem_left_q[i] <= mem_left_q[i] - 7'd1;
         end
       end
@@ -469,52 +694,67 @@ module cur_cache_victim_formal #(
 
   always @(*) begin
     assume (rst_ni == reset_done);
-    assume (rob_req_i.r_ready);
+    assume (rob_req.r_ready);
+
+    // The snoop checker's line stays the same, and so do the windows if asked
+    if (reset_done) begin
+      assume (watch_line == watch_line_q);
+      assume (!StablePins || ctrl.pin == ctrl_q.pin);
+    end
 
     // Reads of the reorder buffer: unique small IDs, short bursts inside a page
     if (rob_wait_q) begin
-      assume (rob_req_i.ar_valid && rob_req_i.ar == rob_ar_q && rob_ar_side_i == rob_side_q);
+      assume (rob_req.ar_valid && rob_req.ar == rob_ar_q && rob_ar_side_i == rob_side_q);
     end
-    if (rob_req_i.ar_valid) begin
-      assume (rob_req_i.ar.id < RowIdW'(Ids));
-      assume (!rob_busy_q[rob_req_i.ar.id[IdW-1:0]] || rob_wait_q);
-      assume (rob_req_i.ar.len < 8'(MaxLines));
-      assume (rob_req_i.ar.addr[5:0] == '0);
-      assume (32'(rob_req_i.ar.addr[11:6]) + 32'(rob_req_i.ar.len) < 64);
-      assume (rob_req_i.ar.burst == 2'b01 && rob_req_i.ar.size == 3'd6);
+    if (rob_req.ar_valid) begin
+      assume (!rob_busy_q[rob_req.ar.id[IdW-1:0]] || rob_wait_q);
+      assume (rob_req.ar.len < 8'(MaxLines));
+      assume (rob_req.ar.addr[5:0] == '0);
+      assume (32'(rob_req.ar.addr[11:6]) + 32'(rob_req.ar.len) < 64);
+      assume (rob_req.ar.burst == 2'b01 && rob_req.ar.size == 3'd6);
       assume (!rob_ar_side_i.alloc || rob_ar_side_i.lookup);
     end
 
     // Memory beats only for reads in flight, RLAST on the last, held while stalled
     if (mem_wait_q) begin
-      assume (mem_rsp_i.r_valid && mem_rsp_i.r == mem_r_q);
+      assume (mem_rsp.r_valid && mem_rsp.r.id == mem_r_q.id && mem_rsp.r.resp == mem_r_q.resp &&
+              mem_rsp.r.last == mem_r_q.last);
     end
-    if (mem_rsp_i.r_valid) begin
-      assume (mem_rsp_i.r.id < RowIdW'(Ids));
-      assume (mem_left_q[mem_rsp_i.r.id[IdW-1:0]] != '0);
-      assume (mem_rsp_i.r.last == (mem_left_q[mem_rsp_i.r.id[IdW-1:0]] == 7'd1));
+    if (mem_rsp.r_valid) begin
+      assume (mem_left_q[mem_rsp.r.id[IdW-1:0]] != '0);
+      assume (mem_rsp.r.last == (mem_left_q[mem_rsp.r.id[IdW-1:0]] == 7'd1));
     end
 
-    // Snoops of up to four lines inside a page, held until taken
+    // Snoops of up to MaxLines lines inside a page, held until taken
     if (snoop_wait_q) begin
-      assume (snoop_valid_i && snoop_i == snoop_q);
+      assume (snoop_valid_i && snoop == snoop_q);
     end
     if (snoop_valid_i) begin
-      assume (snoop_i.len < 8'(MaxLines));
-      assume (32'(snoop_i.line[11:6]) + 32'(snoop_i.len) < 64);
+      assume (snoop.len < 8'(MaxLines));
+      assume (32'(snoop.line[11:6]) + 32'(snoop.len) < 64);
     end
   end
 
-  // Reachability of the cases the properties are about
+  // Reachability of the cases the properties are about. A lookup that wants a way and finds its
+  // line neither valid nor pending allocates unless no way is a candidate.
+  logic want_alloc;
+
+  assign want_alloc = u_cache.g_cache.commit && !u_cache.g_cache.hit &&
+      u_cache.g_cache.u_lookup.l3_q.alloc && !u_cache.g_cache.u_lookup.present && ctrl.enable;
+
   always @(posedge clk_i) begin
     if (rst_ni) begin
       c_replace_valid :
       cover (u_cache.g_cache.commit && u_cache.g_cache.alloc &&
              u_cache.g_cache.u_state.valid_q[u_cache.g_cache.commit_set][u_cache.g_cache.alloc_way]);
-      c_no_candidate :
-      cover (u_cache.g_cache.commit && !u_cache.g_cache.alloc && !u_cache.g_cache.hit &&
-             &(u_cache.g_cache.u_state.pending_q[u_cache.g_cache.commit_set] |
-               u_cache.g_cache.u_state.pinned_q[u_cache.g_cache.commit_set]));
+      c_no_candidate : cover (want_alloc && !u_cache.g_cache.alloc);
+      c_busy_or_pinned :
+      cover (want_alloc && !u_cache.g_cache.alloc &&
+             &(u_cache.g_cache.u_lookup.view_busy | u_cache.g_cache.u_lookup.view_pinned));
+      c_snoop_pending :
+      cover (u_cache.g_cache.snoop_apply &&
+             |(u_cache.g_cache.snoop_ways &
+               u_cache.g_cache.u_state.pending_q[u_cache.g_cache.snoop_set]));
       c_dropped_fill :
       cover (u_cache.g_cache.fill && u_cache.g_cache.fill_ok &&
              u_cache.g_cache.u_state.drop_q[u_cache.g_cache.fill_set][u_cache.g_cache.fill_way]);
