@@ -5,14 +5,16 @@ cd "$(dirname "$0")/.."
 
 out=build/formal
 jobs=${FORMAL_JOBS:-$(nproc)}
+only=${FORMAL_TASKS:-}
 mkdir -p "$out"
 
 # Start the longest tasks first, so that the last one to finish starts at once. The list is in
 # order of processor time, and a task not in it starts after these, in file order.
-longest_first="cache_victim:victim cache_victim:fill cache_victim:cover merge_order:order
-  merge_order:credit merge_order:bags merge_deep:cover split_credit:grant merge_order:cover
-  merge_deep:deep split_credit:slots split_credit:cover merge_order:good merge_order:token
-  hazard_own:order split_credit:order hazard_own:own split_credit:credit hazard_own:cover"
+longest_first="cache_small:fill cache_small:snoop cache_small:victim cache_victim:victim
+  cache_victim:fill cache_victim:cover cache_small:cover merge_order:order merge_order:credit
+  merge_order:bags merge_deep:cover split_credit:grant merge_order:cover merge_deep:deep
+  split_credit:slots split_credit:cover merge_order:good merge_order:token hazard_own:order
+  split_credit:order hazard_own:own split_credit:credit hazard_own:cover"
 
 # Check the tools first, because a proof that cannot run has failed
 missing=0
@@ -65,6 +67,21 @@ done
 for entry in "${all[@]}"; do
   [[ " ${tasks[*]} " == *" $entry "* ]] || tasks+=("$entry")
 done
+
+# Keep only the tasks that FORMAL_TASKS names, if it is set, and fail on a name that is no task
+if [ -n "$only" ]; then
+  for entry in $only; do
+    if [[ " ${all[*]} " != *" $entry "* ]]; then
+      echo "FAIL: no formal task $entry"
+      exit 1
+    fi
+  done
+  kept=()
+  for entry in "${tasks[@]}"; do
+    [[ " $only " == *" $entry "* ]] && kept+=("$entry")
+  done
+  tasks=("${kept[@]}")
+fi
 
 # Start every task, a few at a time
 running=0
