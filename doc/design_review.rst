@@ -316,7 +316,7 @@ Hot-row cache in the Curassow-SLS interface specification.
    * - 1
      - A hit that waited for its data read returned a word that a later fill had rewritten. With three ways of each set pinned and a 64-line row A valid in the fourth way, A hits but its data reads wait behind other hit beats. Row B on the same sets misses, takes the fourth way, and its fill lands first, so A's hit returns B's data with OKAY. An invalidation, a snoop or an error beat followed by reuse of the invalid way does the same.
      - high
-     - Each way counts the hits waiting to read it. A way with waiting hits is never replaced, and an invalidated way is not reused until its count is 0. Hit decisions and victim choices on one set see each other in the lookup pipeline.
+     - The line state keeps the line of every hit that waits to read it, until its beat is read. A way with waiting hits is never replaced, and an invalidated way is not reused until its last hit has read it. Hit decisions and victim choices on one set see each other in the lookup pipeline.
      - cache_unit_queued_hit_pinned (dv/unit/cache), cache_pin_window, cache model
    * - 2
      - A snoop at the AW transfer missed fills allocated after it. The Adagrad state words of 16 rows share one line S. In the batch of rows 0, 1, 0, row 0's write snoops S and leaves, row 1's state read allocates S and its fill returns the old state of row 0 before the write lands, and row 0's next update hits S and loses the first update. FP32 rows of dimension 1 at a 4-byte stride fail in the same way.
@@ -338,6 +338,11 @@ Hot-row cache in the Curassow-SLS interface specification.
      - medium
      - HITS counts beats returned from the data memory. Over a run, the memory's beats at a port equal the beats of all row reads less HITS, and per job only where jobs run one at a time.
      - cache_counter_identity
+   * - 6
+     - A hot workload took more cycles with the cache than without (``cache_hot_zipf``, 15,236 against 15,116). A miss went to memory only after its last line was looked up, so each miss waited for the lookup of its whole burst before its memory latency began.
+     - medium
+     - A miss goes to memory at its first line that is not valid, and the lookup of its later lines goes on behind the AR. A beat of a read whose lookup has not finished is held at the port with RREADY low, so that each beat finds the way its line was given. A snoop or an invalidate that meets a line still to be looked up marks it drop, because the memory may have read it before the write. The hot workload still takes 1.3% more cycles (15,320) and stays a known issue.
+     - cache_unit_r_hold, cache_unit_cex_snoop_before_lookup, cache_unit_cex_memory_before_lookup (dv/unit/cache), cache model, cache_hot_zipf
 
 The reviewer also worked these through and found them sound: the shared input
 of the reorder buffer (its space is reserved when the AR is issued, so holding

@@ -127,8 +127,9 @@ step, and their versions, are listed in `tools/`.
 
 Both were measured on a fresh clone with an empty `HOME`, on the tree of release 1.0, before
 the hot-row cache. The 2-core run lacked only the cycle watchdog of the three update
-arithmetic testbenches. Both ended with 111 passed, 0 failed. The cache makes every simulation
-of a build with cache lines slower, even with the cache disabled, and adds 15 top-level tests,
+arithmetic testbenches. Both ended with 111 passed, 0 failed. The cache made every simulation
+of a build with cache lines slower, even with the cache disabled (see Hot-row cache line
+state for the time after the line state was reworked), and adds 15 top-level tests,
 a unit test, three proof tasks and four coverage runs. No complete run of `.ci/run` on this
 tree has been timed to its end. One run on 8 cores, started on a fresh clone with an empty
 `HOME` while synthesis and other simulations loaded the machine, finished lint and elaboration
@@ -168,10 +169,10 @@ test or make target that measured it.
 | Three reducers and four ports, one-beat FP32 rows, 800-cycle memory: reads on each port | at least 7,541 of 60,335 | 11,211, 18,997, 18,891, 11,236 | `three_reducer_ports` |
 | The same run: read-port beat slots against 32% allowed by each reducer's ports | at least 25% | 25% | `three_reducer_ports` |
 | Backward read-modify-writes in flight, distinct rows, 400-cycle memory | at least 64 | 154 | `bwd_inflight` |
-| Target 1 with the hot-row cache enabled, a table of 10^6 rows | at least 90%, hit rate below 1% | 95%, hit rate under 0.1% | `target1_cache` |
-| Target 2 with the cache enabled, a table of 10^6 rows | at most 131,784 cycles, hit rate below 1% | 110,336 cycles, hit rate under 0.1% | `target2_cache` |
+| Target 1 with the hot-row cache enabled, a table of 10^6 rows | at least 90%, hit rate below 1% | 94%, hit rate under 0.1% | `target1_cache` |
+| Target 2 with the cache enabled, a table of 10^6 rows | at most 131,784 cycles, hit rate below 1% | 110,348 cycles, hit rate under 0.1% | `target2_cache` |
 | Target 3 with the cache enabled | at most 40 cycles | 32 cycles | `target3_cache` |
-| Hot workload: FP16 rows of D = 64, Zipf exponent 1.05 over 10^6 rows, 400-cycle memory | no more cycles with the cache than without | 15,236 against 15,116 cycles (missed by 0.8%), 38% of row beats hit, 19,154 memory beats saved | `cache_hot_zipf` |
+| Hot workload: FP16 rows of D = 64, Zipf exponent 1.05 over 10^6 rows, 400-cycle memory | no more cycles with the cache than without | 15,320 against 15,116 cycles (missed by 1.3%), 38% of row beats hit, 18,872 memory beats saved | `cache_hot_zipf` |
 | Pin window over three quarters of the cache under a uniform stream | no memory read of a window line after its row is filled | none of 2,100 (default) and 192 (reduced build) pinned lines read again | `cache_pin_window` |
 | One bag of 2^24 indices at C = 16 (2^20 chunks) through the merge unit | completes, exact | 4,719,089 cycles | `make deep-bag` |
 | One bag of 2^24 indices at C = 4,096 through the smallest build, fixed 100-cycle memory | completes, exact | 55,575,078 cycles (66 minutes of simulation) | `make deep-bag-top` |
@@ -209,6 +210,52 @@ the splitter did not change. The default training build and the reduced builds h
 synthesized with the cache, because their runs would not have ended in the time left. The
 update unit still adds the table base to its row product in one 64-bit add (`row_addr_q`),
 the pattern that the gather unit missed with. No synthesis warning is reported.
+
+### Hot-row cache line state
+
+The line state of each cache (`cur_cache_state`) holds four bits a line (valid, pending, drop
+and pinned) and three pseudo-LRU bits a set. In each cycle it works out and writes only the
+lines that the cycle names: the allocated line, the filled line and the snooped ways of one set.
+Each of them takes in every other event of the cycle on the same line, so two writes of one line
+agree. Only the invalidate and unpin commands, and clearing the enable, act on every line at
+once.
+
+The hits waiting to read each line are not counted per line. The line state keeps the set and
+way of every queued hit in a ring of 64 entries in hit order, and a way is busy while a live
+entry names it. The hit queue's credits hold at most 64 hits at once, so 64 compares with the
+looked-up set cost far less than a counter and its adder on each of 1,024 lines. Releases come
+in hit order, so each one retires the oldest entry (`a_release_counted`). The lookup sees an
+entry from the cycle after its hit's commit, as it saw the count, and adds the last commit
+itself.
+
+| Array | Bits at 256, 1,024 and 4,096 lines | Held in | Reason |
+|---|---|---|---|
+| valid, pending, drop, pinned | 256, 1,024 and 4,096 each | flops | the commands clear every line in one cycle, and the lookup reads a set in the cycle it asks |
+| pseudo-LRU | 192, 768 and 3,072 | flops | the lookup reads a set in the cycle it asks |
+| lines of queued hits | 512, 640 and 768 | flops | every entry is compared with the looked-up set at once |
+
+No array of the line state is over 4,096 bits, so none goes behind the RAM wrappers.
+
+The table gives the cache before and after this change. Cells and registers come from the
+FLOW-040 line of the synthesis log (`build/pnr/cur_unit_<unit>/synth/synth.log`). The test
+`sum_random_a` runs the default build with the cache disabled. Its simulation image was compiled
+by an earlier run, so the times hold the simulation and the reference model. Its times were
+taken on a machine loaded by other work (a load average of 33 to 40 on 8 cores), so each pair
+was run back to back. On a quiet machine the run took 32.2 s and 38.0 s of processor time before
+the change, and it has not been timed on a quiet machine after it.
+
+| Measure | Before | After | Command |
+|---|---|---|---|
+| Cache of the reduced build, 256 lines: cells, registers | 139,995, 38,973 | 125,925, 37,769 | `make pnr-synth PNR_UNIT=cache` |
+| Cache of the default build, 1,024 lines: cells, registers | 87,814, 21,096 | 75,761, 14,644 | `make pnr-synth PNR_UNIT=cache_default` |
+| `sum_random_a`, default build, cache disabled: wall time, median of five pairs (range) | 140.6 s (86.4 to 240.8) | 49.7 s (36.5 to 218.2) | `/usr/bin/time -v build/venv/bin/python dv/run_tests.py --no-unit --only sum_random_a --build default --jobs 1` |
+| The same: processor time (user and system), median of five pairs (range) | 83.7 s (47.1 to 87.2) | 34.9 s (21.7 to 46.7) | as above |
+
+The clock of 1,739 ps is met before and after, with 4 and 5 ps to spare in the reduced build and
+27 and 37 ps in the default build. The latest paths of both builds ran into the queued-hit
+counts before. The default build's now runs in the data path's decision queue, and the reduced
+build's into the pinned bits of an allocated line. The cache of the default build is synthesized
+from `syn/units/cur_unit_cache_default.sv`, which is not laid out.
 
 ### Backward rate
 
@@ -546,14 +593,19 @@ hang.
 - The hot-row cache (`cache`), laid out alone at the reduced configuration, kept 670 router
   violations at its macros' pin edges after one attempt, so its routed netlist has not been
   proved.
-- On the hot workload (`cache_hot_zipf`) a job takes 0.8% more cycles with the cache enabled
-  than disabled (15,236 against 15,116), against the specification's rule that it takes no
+- On the hot workload (`cache_hot_zipf`) a job takes 1.3% more cycles with the cache enabled
+  than disabled (15,320 against 15,116), against the specification's rule that it takes no
   more. Two arbitrations of the cache's read data path were tried. Alternating hit beats with
   memory beats cost 3.9%, because the reorder buffer delivers in order and waits for the misses'
-  beats. Memory beats first, with a hit beat taking the path after 16 cycles of waiting, gives
-  the figure above. The rest is the lookup's latency: a miss reaches memory only after its last
-  line is looked up, six cycles and one a line after the read is accepted, and a sequencer
-  that sent the AR at the first line found absent was not built.
+  beats. Memory beats first, with a hit beat taking the path after 16 cycles of waiting, gave
+  0.8% while a miss went to memory after its last line was looked up. A miss now goes to memory
+  at its first line that is not valid, which saves at most one cycle on these two-line rows,
+  and the run then took 84 more cycles with 282 fewer hit beats. No beat was held at the port
+  in that run, so the change comes from the new timing of the misses' reads. The rest is the
+  lookup pipeline's six cycles between a read's handshake and its AR.
+- The cache holds RREADY low for a beat whose read is still being looked up, taking the beat's
+  ID straight from the port through a 256-way select of flops. That path from the port's RID to
+  its RREADY has not been synthesized.
 - A build with a cache adds four cycles to the idle latency even while the cache is disabled
   (`target_idle_latency` reads 32 cycles, against 28 in release 1.0 and the limit of 40),
   because every read and beat passes the cache's registers.
