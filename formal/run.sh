@@ -10,8 +10,8 @@ mkdir -p "$out"
 
 # Start the longest tasks first, so that the last one to finish starts at once. The list is in
 # order of processor time, and a task not in it starts after these, in file order.
-longest_first="cache_small:fill cache_small:snoop cache_small:victim cache_victim:victim
-  cache_victim:fill cache_victim:cover cache_small:cover merge_order:order merge_order:credit
+longest_first="cache_small:fill cache_victim:victim cache_small:snoop cache_small:cover
+  cache_victim:fill cache_victim:cover cache_small:victim merge_order:order merge_order:credit
   merge_order:bags merge_deep:cover split_credit:grant merge_order:cover merge_deep:deep
   split_credit:slots split_credit:cover merge_order:good merge_order:token hazard_own:order
   split_credit:order hazard_own:own split_credit:credit hazard_own:cover"
