@@ -16,7 +16,8 @@ two ways:
 
 You run the proofs with ``make formal`` (``formal/run.sh``). The script runs
 one task per core (set ``FORMAL_JOBS`` to change it) and starts the longest
-tasks first. It prints one ``PASS`` or ``FAIL`` line per task with its kind,
+tasks first. To run some tasks only, name them in ``FORMAL_TASKS``, for example
+``FORMAL_TASKS="cache_small:fill cache_small:cover"``. It prints one ``PASS`` or ``FAIL`` line per task with its kind,
 depth, wall-clock time and processor time, and fails on any failed,
 undecided or missing proof and on a missing tool. Work folders and logs go to
 ``build/formal/``.
@@ -421,9 +422,10 @@ Hot-row cache
 =============
 
 The cache must never replace a way that a read still needs, and it must never
-keep the data of a fill that may be older than a completed write. Two checkers
-watch it. ``cur_cache_victim_props`` watches the line state (``cur_cache_state``):
-its commit, fill, snoop and command inputs, its state flops and the lines of its
+keep or hit the data of a fill that may be older than a completed write. Three
+checkers watch it, all in ``formal/cache_victim_props.sv``.
+``cur_cache_victim_props`` watches the line state (``cur_cache_state``): its
+commit, fill, snoop and command inputs, its state flops and the lines of its
 queued hits. The proof checks ``a_valid_by_fill`` and ``a_pin_limit`` on every
 line. Bound into a simulation, they look only at the lines written in the cycle
 before, because a command only clears bits, and so they cost no sweep of the
@@ -431,8 +433,10 @@ lines in every cycle.
 ``cur_cache_fill_props`` watches the memory side, the commands and the snoop
 port of ``cur_cache``, keeps for each memory read the beats that a completed
 snoop or an invalidate has met since its AR left, and follows each memory beat
-to the cycle in which its fill reaches the line state. Both are in
-``formal/cache_victim_props.sv``.
+to the cycle in which its fill reaches the line state.
+``cur_cache_snoop_props`` watches the read handshakes, the snoop port and the
+lookup's commits for one line, which the solver chooses and holds for the
+whole trace, so the proof covers every line.
 
 .. list-table::
    :header-rows: 1
@@ -460,30 +464,132 @@ to the cycle in which its fill reaches the line state. Both are in
        that left before an invalidate. Such a beat can carry data from before
        the write. The cache acknowledges a snoop as it issues the burst's last
        line and changes that line's state two cycles later, so a stale fill
-       that lands in between leaves its line valid until then. A read accepted
-       after the acknowledge looks the line up four cycles later at the
-       earliest, so it never meets that state.
+       that lands in between leaves its line valid until then.
+   * - ``a_no_hit_after_snoop``
+     - No read accepted after the acknowledge of a snoop burst hits a line
+       whose read was accepted no later than the burst's first cycle. A line
+       allocated after that acknowledge, for a read accepted no later than the
+       burst's first cycle, counts the same from the acknowledge. This is the
+       margin of the snoop, which acknowledges a burst two cycles before its
+       last line's state changes, while a read accepted after the acknowledge
+       reads the line state four cycles later at the earliest.
+   * - ``a_cycle_room``
+     - The snoop checker's cycle count, 5 bits wide, has not run out. It fails
+       every proof deeper than 30 cycles, which then needs a wider count
+       (parameter ``CycleW``).
 
-The proof instance (``cur_cache_victim_formal``) is the cache of the smallest
-build that has one, 256 lines in 64 sets of 4 ways. There is no smaller
-formal-only size, because the RTL needs at least 64 sets so that a burst of up
-to 64 lines meets each set at most once. The assumptions restate the contracts
-of the neighbours, narrowed to keep the proof small:
+``a_no_hit_after_snoop`` is also a concurrent assertion at the end of
+``cur_cache``, where simulation checks every line at once with cycle numbers
+and a history of bursts. That form cannot be proved, so the snoop checker
+restates it for one line with a small cycle count, in a form that the proof
+takes.
+
+Proof sizes and assumptions
+---------------------------
+
+The proof instance (``cur_cache_victim_formal``) takes the cache size, the
+number of read IDs, the longest burst and two narrowings as parameters. Two
+``.sby`` files run it at two sizes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Item
+     - ``cache_victim``
+     - ``cache_small``
+   * - Lines
+     - 256 in 64 sets of 4 ways, the smallest build with a cache
+     - 8 in 2 sets of 4 ways
+   * - Reads
+     - IDs 0 to 3, bursts of up to 4 lines
+     - IDs 0 to 7, bursts of up to 2 lines
+   * - Snoops
+     - up to 4 lines
+     - up to 2 lines
+   * - Addresses
+     - all 64 bits
+     - the low 13 bits (lines 0 to 127 in two 4 KB pages), in reads, snoops
+       and pin windows
+   * - Pin windows
+     - free in every cycle
+     - free at reset, then held
+   * - Engine
+     - ``smtbmc`` with Bitwuzla
+     - abc ``bmc3`` for the proofs, ``smtbmc`` with Bitwuzla for the covers
+
+Within the depth of the 256-line tasks no fill was seen to turn stale, no valid
+way to be replaced and no lookup to find every way taken (see the results). The
+small cache reaches all of them within 14 cycles. Its two sets and bursts of up
+to two lines keep the rule that the shipped builds follow, where a burst of up
+to 64 lines meets each of at least 64 sets at most once, so the small cache
+sees the same kinds of traces at a smaller count. Eight IDs let five reads be in flight,
+which a lookup that finds four pending ways needs. ``cur_cache_state`` takes
+any power of two from 2 sets up. The shipped range of 256 to 4,096 lines a port
+is still checked for every build by the configuration check of the top level.
+
+The IDs and the addresses are narrowed in the wiring of the harness, by
+passing the cache only the low bits of each, so that the other IDs and the
+upper address bits are constant and drop out of the proof.
+
+The assumptions restate the contracts of the neighbours, narrowed to keep the
+proof small:
 
 * reset is released after the first cycle;
-* the reorder buffer uses read IDs 0 to 3, unique among its reads in flight,
-  with INCR bursts of 64-byte beats of up to 4 lines inside a 4 KB page, holds
-  its AR while ARREADY is low and keeps RREADY high;
-* memory returns beats only for reads in flight, with RLAST on the last, any
-  response, in any order between IDs, and holds a beat while RREADY is low;
-* the write port presents snoops of up to 4 lines inside a page and holds each
-  until the cache takes it;
-* the enable, the pin windows and the commands are free.
+* the reorder buffer uses read IDs unique among its reads in flight, with INCR
+  bursts of 64-byte beats inside a 4 KB page, holds its AR while ARREADY is
+  low and keeps RREADY high;
+* memory takes or holds off an AR in any cycle and returns beats only for
+  reads in flight, from the cycle after the AR on, with RLAST on the last, any
+  response, in any order between IDs, and holds a beat while RREADY is low, so
+  the shortest latencies are among the traces;
+* the write port presents snoops inside a page and holds each until the cache
+  takes it;
+* the enable and the commands are free, and so are the pin windows, except as
+  the table gives.
 
-The data RAM's read data is a cut point, because no property looks at data.
-The ``cover`` task reaches a fill that meets a drop, a beat of a read that a
-snoop has met arriving at a fill, the replacement of a valid way and a lookup
-that finds no candidate way.
+The data RAM's read data is a cut point, because no property looks at data,
+and the data of memory beats is left free while a beat is stalled.
+
+The ``cover`` task of ``cache_small`` reaches every one of its cover points:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 60 15
+
+   * - Cover point
+     - Trace
+     - Step
+   * - ``c_snoop_pending``
+     - a snoop applied to a pending line
+     - 8
+   * - ``c_dropped_fill``
+     - a fill of a line marked drop
+     - 11
+   * - ``c_no_candidate``
+     - a lookup that wants a way and finds none that it may take
+     - 11
+   * - ``c_stale_fill``
+     - a fill of a beat that a snoop has made stale
+     - 12
+   * - ``c_fill``
+     - a fill that makes its line valid
+     - 12
+   * - ``c_replace_valid``
+     - an allocation that replaces a valid way
+     - 13
+   * - ``c_late_lookup``
+     - a lookup of a line that a snoop made stale, by a read accepted in the
+       cycle after the acknowledge
+     - 14
+   * - ``c_busy_or_pinned``
+     - a lookup that wants a way and finds every way pinned or with a hit
+       waiting
+     - 14
+
+The ``cover`` task of ``cache_victim`` reaches ``c_dropped_fill`` and
+``c_fill`` only. The other cover points are taken out of it, because a run to
+16 cycles at 256 lines had not finished cycle 14 after 18 minutes.
 
 In simulation the checkers are bound into every cache of the top-level
 testbench by ``dv/tb/tb_binds.sv``. ``cur_cache_fill_props`` is bound through
@@ -492,7 +598,7 @@ only in builds with a cache:
 
 .. code-block:: systemverilog
 
-   bind cur_cache_state cur_cache_victim_props #(.Sets(Sets), .CountW(CountW)) u_victim_props (.*);
+   bind cur_cache_state cur_cache_victim_props #(.Sets(Sets), .HitDepth(HitDepth)) u_victim_props (.*);
    bind cur_cache cur_cache_checks #(.Cfg(Cfg)) u_checks (.*);
 
 The cache also carries its own concurrent assertions, among them
@@ -519,42 +625,83 @@ Hot-row cache results
      - Properties
      - Depth
      - Result
+   * - ``cache_small fill``
+     - ``a_fill_aligned``, ``a_stale_not_valid``
+     - 16
+     - pass (353 s)
+   * - ``cache_small snoop``
+     - ``a_no_hit_after_snoop``, ``a_cycle_room``
+     - 16
+     - pass (205 s)
+   * - ``cache_small victim``
+     - ``a_victim_free``, ``a_valid_by_fill``, ``a_pin_limit``
+     - 15
+     - pass (115 s)
+   * - ``cache_small cover``
+     - the eight cover points above
+     - 16
+     - all reached by step 14 (202 s)
    * - ``cache_victim victim``
      - ``a_victim_free``, ``a_valid_by_fill``, ``a_pin_limit``
      - 14
-     - pass (551 s, 277 s of processor time)
+     - pass (316 s)
    * - ``cache_victim fill``
      - ``a_fill_aligned``, ``a_stale_not_valid``
      - 14
-     - pass (488 s, 216 s of processor time)
+     - pass (200 s)
    * - ``cache_victim cover``
      - ``c_dropped_fill``, ``c_fill``
      - 13
-     - all reached (448 s, 176 s of processor time)
+     - all reached (142 s)
 
-Both proofs are bounded model checks (``smtbmc`` with Bitwuzla), and the depth
-counts clock cycles from the release of reset. The times are wall-clock
-seconds with the three tasks side by side on a machine shared with other work.
-A fill that meets a drop is
-first reached at cycle 11 and a fill that makes its line valid at cycle 12, so
-both depths include allocations, fills and drops. The depths are short for
-this pipeline. A lookup commits four cycles after the read is accepted, the AR
-left with the commit of the burst's last line when these proofs were run, and a
-fill reaches the line state two cycles after its beat. The replacement of a valid way, a lookup that
-finds no candidate way and a stale fill (the covers ``c_replace_valid``,
-``c_no_candidate`` and ``c_stale_fill``) were not reached within 14 cycles,
-and a run to 16 cycles had not finished cycle 14 after 18 minutes on a machine
-shared with other work, so those covers are taken out of the ``cover`` task.
-Within the proof depth, ``a_victim_free`` is therefore checked against
-invalid, pending and pinned ways but not against valid ways with queued hits,
-and ``a_stale_not_valid`` is not exercised. Simulation checks both.
+Every proof is bounded, and the depth counts clock cycles from the release of
+reset. The times are processor seconds as ``formal/run.sh`` reports them, with
+four tasks at a time on a machine shared with other work, where the wall-clock
+time was two to four times the processor time.
+
+At 256 lines a lookup commits four cycles after the read is accepted and a
+fill reaches the line state two cycles after its beat, so the depth of 14
+includes allocations, fills and drops (first reached at steps 11 and 12). The
+stale fill, the replacement of a valid way and the lookups with no candidate
+way were not reached there within 14 cycles when the AR still left with the
+commit of a burst's last line, and those cover points have not been tried at
+256 lines since a miss leaves at its first line that is not valid.
+
+In ``cache_small`` the depths reach past every cover point. Each proof
+therefore checks traces with a stale fill, whose line ``a_stale_not_valid``
+looks at by step 14, with the replacement of a valid way (step 13), with a
+lookup that finds every way pinned or with a hit waiting (step 14) and with a
+lookup of a stale line by a read accepted in the cycle after the acknowledge
+(step 14). One more cycle had not finished after about five more minutes of
+processor time in any of the three proofs, so the depths stop there. The proofs
+use abc ``bmc3``. In a trial on the fill task side by side, ``smtbmc`` with
+Bitwuzla took nine minutes of wall-clock time for step 13 alone, while abc
+reached step 14 within a minute. The cover task uses ``smtbmc``, because abc
+has no cover mode.
+
+Each bounded proof leaves out:
+
+* traces longer than its depth, among them a full hit queue (64 entries) and a
+  hit that waits its 16 cycles behind memory beats;
+* at 256 lines, the cases that the small cache reaches (stale fills, valid
+  ways replaced, lookups with no candidate way);
+* in ``cache_small``, reads and snoops of 3 to 64 lines, read IDs above 7,
+  addresses at or above 8 KB, windows that change after reset (so a lookup
+  that overlaps a window write), and windows of more than 255 lines;
+* in both, the data of hits and fills, RREADY held low by the reorder buffer,
+  and snoops in the inference variant, where they are tied off.
+
+Simulation checks these cases with the same checkers bound, except for
+``a_no_hit_after_snoop``, which simulation checks in its own form in
+``cur_cache``.
 
 In the cache unit testbench (256 lines, scenarios ``cache_unit_snoop``,
 ``cache_unit_cex_snoop_in_pipeline``, ``cache_unit_cex_drop`` and
 ``cache_unit_random``, seed 1), with both checkers bound, no property failed
 over 9,628 fills, 707 of them stale. The top-level test
 ``cache_train_fwd_bwd_fwd`` and ``cache_train_shared_state`` on the training
-build passed with the checkers bound. The unit testbench's own file list does not yet bind them.
+build passed with the checkers bound. The unit testbench's own file list does
+not yet bind them.
 
 Two copies of the cache with one rule broken ran the first three of those
 scenarios. On a copy of the line state in which a snoop or an invalidate does
@@ -569,7 +716,15 @@ line state when the write port presented the snoop. A miss now goes to memory
 at its first line that is not valid, so such an allocation can be committed
 during the snoop, and the comparison is needed. On a copy without it,
 ``cache_unit_snoop`` fails (seed 1, 256 lines) with 87 stale hit beats and two
-hits where a miss was due, and ``a_no_hit_after_snoop`` fails 121 times. The
-proofs have not been repeated since that change.
+hits where a miss was due, and ``a_no_hit_after_snoop`` fails 121 times.
 These runs are not part of ``make formal``.
+
+A deliberate test bug on a copy of the line state shows that the small proofs
+catch a snoop that forgets a pending line. In the copy, the snoop writes no way
+that is pending, so it never marks one drop. The ``cache_small fill`` task
+then fails at step 15, where ``a_stale_not_valid`` finds the line of a stale
+fill valid three cycles after the fill. The copy ran by hand, from a build
+folder with an ``.sby`` file whose file list names it, and is not part of
+``make formal``. On the same copy the ``cache_small snoop`` task fails at step
+13, on ``a_no_hit_after_snoop``.
 

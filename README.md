@@ -612,13 +612,16 @@ hang.
 - The cache's snoop acknowledges a written burst in the cycle its last line is issued, two
   cycles before that line's state changes, which is safe because a read accepted after the
   acknowledge reads the line state four cycles later at the earliest. That margin is checked
-  by a simulation assertion (`a_no_hit_after_snoop`), not by a proof. The acknowledge is
+  by a simulation assertion (`a_no_hit_after_snoop`) and by a bounded proof on a cache of
+  8 lines only (the formal proofs document). The acknowledge is
   combinational from the snoop request through each cache into the write port's join, and
   the default training build with the join has not been synthesized.
-- The cache's formal task proves its properties to a depth of 14 cycles at 256 lines, with
-  read IDs 0 to 3 and bursts of up to four lines. Within that depth no fill turns stale, no
-  valid way is replaced and no lookup finds every way taken, so those cases are checked in
-  simulation only. The Murphi model of the line states has one set of two ways with three
+- The cache's formal tasks prove its properties to a depth of 14 cycles at 256 lines, with
+  read IDs 0 to 3 and bursts of up to four lines, where no fill turns stale, no valid way is
+  replaced and no lookup finds every way taken. Those cases are proved only on a cache of 8
+  lines in 2 sets, with read IDs 0 to 7, bursts of up to two lines, addresses below 8 KB and
+  pin windows held from reset, to the depths that the formal proofs document gives. The
+  Murphi model of the line states has one set of two ways with three
   addresses, two reads and two writes, and leaves out the pseudo-LRU order, the counters, the
   enable, reset and overlapping writes (the ordering models document).
 - The cache's four mutants are all in control logic, because the mutant script's classifier
