@@ -181,7 +181,7 @@ module cur_split_grant #(
   logic [          R-1:0][    WorkW-1:0]              active_q;
   logic [          R-1:0][    WorkW-1:0]              done_q;
   logic [          R-1:0][    WorkW-1:0]              work_q;
-  logic [            1:0]                             group_log2_q   [MaxReducers][S];
+  logic [            1:0]                             group_log2_q   [R][S];
   logic [          R-1:0][   LinesW-1:0]              group_released;
   logic [MaxReducers-1:0][        S-1:0]              tenant_head_q;
   logic [MaxReducers-1:0][        S-1:0][TenantW-1:0] tenants_q;
@@ -565,15 +565,18 @@ module cur_split_grant #(
 
   for (genvar p = 0; p < P; p++) begin : g_early
     if (early_free((R >= P) ? 0 : p % R)) begin : g_issued_check
+      logic [$clog2(R)-1:0] issued_reducer;
+      logic [$clog2(S)-1:0] issued_slot;
+      logic [        S-1:0] issued_mask;
+
+      assign issued_reducer = $clog2(R)'(issued_reducer_i[p]);
+      assign issued_slot = issued_slot_i[p][$clog2(S)-1:0];
+      assign issued_mask    = S'((1 << (1 << group_log2_q[issued_reducer][issued_slot])) - 1)
+          << issued_slot;
+
       a_issued_busy_group :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        issued_valid_i[p] |->
-        (free_q[issued_reducer_i[p]] & (S'((1 << (1 << group_log2_q[issued_reducer_i[p]][
-        issued_slot_i[p][$clog2(
-          S
-      )-1:0]])) - 1) << issued_slot_i[p][$clog2(
-          S
-      )-1:0])) == '0);
+          issued_valid_i[p] |-> (free_q[issued_reducer] & issued_mask) == '0);
     end
   end
 `endif
