@@ -57,6 +57,10 @@ export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(PNR_HOME)/syn/pnr/data_pins.tcl
 export PRE_IO_PLACEMENT_TCL        = $(PNR_HOME)/syn/pnr/data_pins.tcl
 export PRE_GLOBAL_PLACE_TCL        = $(PNR_HOME)/syn/pnr/data_pins.tcl
 
+# Keep vias off the RAM macros' pin edges, which routed clean only where the router entered the
+# pins along M4 from outside the macro
+export POST_PDN_TCL = $(PNR_HOME)/syn/pnr/macro_pin_edges.tcl
+
 # Summary for the layout report
 export POST_FINAL_REPORT_TCL = $(PNR_HOME)/syn/pnr/summary.tcl
 
