@@ -169,10 +169,10 @@ test or make target that measured it.
 | Three reducers and four ports, one-beat FP32 rows, 800-cycle memory: reads on each port | at least 7,541 of 60,335 | 11,211, 18,997, 18,891, 11,236 | `three_reducer_ports` |
 | The same run: read-port beat slots against 32% allowed by each reducer's ports | at least 25% | 25% | `three_reducer_ports` |
 | Backward read-modify-writes in flight, distinct rows, 400-cycle memory | at least 64 | 154 | `bwd_inflight` |
-| Target 1 with the hot-row cache enabled, a table of 10^6 rows | at least 90%, hit rate below 1% | 95%, hit rate under 0.1% | `target1_cache` |
-| Target 2 with the cache enabled, a table of 10^6 rows | at most 131,784 cycles, hit rate below 1% | 110,336 cycles, hit rate under 0.1% | `target2_cache` |
+| Target 1 with the hot-row cache enabled, a table of 10^6 rows | at least 90%, hit rate below 1% | 94%, hit rate under 0.1% | `target1_cache` |
+| Target 2 with the cache enabled, a table of 10^6 rows | at most 131,784 cycles, hit rate below 1% | 110,348 cycles, hit rate under 0.1% | `target2_cache` |
 | Target 3 with the cache enabled | at most 40 cycles | 32 cycles | `target3_cache` |
-| Hot workload: FP16 rows of D = 64, Zipf exponent 1.05 over 10^6 rows, 400-cycle memory | no more cycles with the cache than without | 15,236 against 15,116 cycles (missed by 0.8%), 38% of row beats hit, 19,154 memory beats saved | `cache_hot_zipf` |
+| Hot workload: FP16 rows of D = 64, Zipf exponent 1.05 over 10^6 rows, 400-cycle memory | no more cycles with the cache than without | 15,320 against 15,116 cycles (missed by 1.3%), 38% of row beats hit, 18,872 memory beats saved | `cache_hot_zipf` |
 | Pin window over three quarters of the cache under a uniform stream | no memory read of a window line after its row is filled | none of 2,100 (default) and 192 (reduced build) pinned lines read again | `cache_pin_window` |
 | One bag of 2^24 indices at C = 16 (2^20 chunks) through the merge unit | completes, exact | 4,719,089 cycles | `make deep-bag` |
 | One bag of 2^24 indices at C = 4,096 through the smallest build, fixed 100-cycle memory | completes, exact | 55,575,078 cycles (66 minutes of simulation) | `make deep-bag-top` |
@@ -489,9 +489,10 @@ fails the run on X or Z on any of these outputs:
 | Build | Test | Jobs |
 |---|---|---|
 | `cur_build_reduced` | `gls_forward` | five forward jobs, one per row format, with FP32, BF16 and FP16 output and all four pooling modes |
+| `cur_build_reduced` | `gls_cache` | the cache enabled with a pin window over 48 one-line rows, which one job fills and a second job of 256 rows hits, so that the cache drives the row port while its lines are valid |
 | `cur_build_train_reduced` | `gls_train` | one forward job, then one Adagrad backward job on the same table |
 
-Both tests also run on the RTL under `make test`. To check a synthesized netlist, synthesize
+The tests also run on the RTL under `make test`. To check a synthesized netlist, synthesize
 with `SYNTH_STAGES` so that the stages are kept, then run the checks:
 
 ```
@@ -515,7 +516,7 @@ The results go to `build/signoff/TOP/STAGE/`. `equivalence.txt` holds the netlis
 (`pass`, `not-equivalent`, `no-answer` or `not-run`), the exit code and the seconds taken, and
 the layout report reads it. `gate_level.txt` holds the result, cycles, seconds and the number
 of cycles checked for X of each test, and `result.txt` joins both. The gate-level run does not
-check timing (no delays are annotated), and it covers only what its two tests exercise.
+check timing (no delays are annotated), and it covers only what its tests exercise.
 
 ### Sign-off results
 
@@ -533,7 +534,8 @@ proved by its parts and no open tool stood in for the checker.
 | `cur_build_train_reduced`, synthesized, earlier tree (1,131,202 cells) | equivalence | not proved: no answer after 896 s, then stopped | `make signoff SIGNOFF_TOP=cur_build_train_reduced EQ_BUDGET=2400` |
 
 The two gate-level runs are of netlists synthesized from the tree before the hot-row cache was
-placed in the builds, run with a reference model that expects version 1.1. The whole-build
+placed in the builds, run with a reference model that expects version 1.1. `gls_cache` has run
+on the RTL only, because no netlist of the reduced build with the cache has been synthesized. The whole-build
 equivalence checks were not run again.
 
 ## Release 1.1
@@ -593,27 +595,35 @@ hang.
 - The hot-row cache (`cache`), laid out alone at the reduced configuration, kept 670 router
   violations at its macros' pin edges after one attempt, so its routed netlist has not been
   proved.
-- On the hot workload (`cache_hot_zipf`) a job takes 0.8% more cycles with the cache enabled
-  than disabled (15,236 against 15,116), against the specification's rule that it takes no
+- On the hot workload (`cache_hot_zipf`) a job takes 1.3% more cycles with the cache enabled
+  than disabled (15,320 against 15,116), against the specification's rule that it takes no
   more. Two arbitrations of the cache's read data path were tried. Alternating hit beats with
   memory beats cost 3.9%, because the reorder buffer delivers in order and waits for the misses'
-  beats. Memory beats first, with a hit beat taking the path after 16 cycles of waiting, gives
-  the figure above. The rest is the lookup's latency: a miss reaches memory only after its last
-  line is looked up, six cycles and one a line after the read is accepted, and a sequencer
-  that sent the AR at the first line found absent was not built.
+  beats. Memory beats first, with a hit beat taking the path after 16 cycles of waiting, gave
+  0.8% while a miss went to memory after its last line was looked up. A miss now goes to memory
+  at its first line that is not valid, which saves at most one cycle on these two-line rows,
+  and the run then took 84 more cycles with 282 fewer hit beats. No beat was held at the port
+  in that run, so the change comes from the new timing of the misses' reads. The rest is the
+  lookup pipeline's six cycles between a read's handshake and its AR.
+- The cache holds RREADY low for a beat whose read is still being looked up, taking the beat's
+  ID straight from the port through a 256-way select of flops. That path from the port's RID to
+  its RREADY has not been synthesized.
 - A build with a cache adds four cycles to the idle latency even while the cache is disabled
   (`target_idle_latency` reads 32 cycles, against 28 in release 1.0 and the limit of 40),
   because every read and beat passes the cache's registers.
 - The cache's snoop acknowledges a written burst in the cycle its last line is issued, two
   cycles before that line's state changes, which is safe because a read accepted after the
   acknowledge reads the line state four cycles later at the earliest. That margin is checked
-  by a simulation assertion (`a_no_hit_after_snoop`), not by a proof. The acknowledge is
+  by a simulation assertion (`a_no_hit_after_snoop`) and by a bounded proof on a cache of
+  8 lines only (the formal proofs document). The acknowledge is
   combinational from the snoop request through each cache into the write port's join, and
   the default training build with the join has not been synthesized.
-- The cache's formal task proves its properties to a depth of 14 cycles at 256 lines, with
-  read IDs 0 to 3 and bursts of up to four lines. Within that depth no fill turns stale, no
-  valid way is replaced and no lookup finds every way taken, so those cases are checked in
-  simulation only. The Murphi model of the line states has one set of two ways with three
+- The cache's formal tasks prove its properties to a depth of 14 cycles at 256 lines, with
+  read IDs 0 to 3 and bursts of up to four lines, where no fill turns stale, no valid way is
+  replaced and no lookup finds every way taken. Those cases are proved only on a cache of 8
+  lines in 2 sets, with read IDs 0 to 7, bursts of up to two lines, addresses below 8 KB and
+  pin windows held from reset, to the depths that the formal proofs document gives. The
+  Murphi model of the line states has one set of two ways with three
   addresses, two reads and two writes, and leaves out the pseudo-LRU order, the counters, the
   enable, reset and overlapping writes (the ordering models document).
 - The cache's four mutants are all in control logic, because the mutant script's classifier
@@ -624,6 +634,18 @@ hang.
   first phase read, `cache_no_alloc` bounds the no-allocate job's hits, and the stale half of
   `cache_invalidate_start` accepts the old or the new row. The cache unit testbench cannot see
   line state, so in random traffic a hit lost to a spurious miss passes unseen there.
+- The testbench's row memories take a beat's data when the beat goes out, unless a test has them
+  take it when the AR is accepted, which only `cache_train_snoop_backward` and
+  `cache_train_snoop_forward` do. With data taken at the beat, no fill can be older than a write
+  snooped before its line was looked up, so the other tests cannot show a stale fill of a miss
+  that went to the port before its lookup ended. On this tree `cache_train_snoop_forward` has a
+  line written during the lookup of only 3 row reads on the training build and 4 on the reduced
+  training build, and no top-level test can see whether a hit was waiting on the way that a miss
+  needed.
+- In the inference variant memory does not change while jobs run, so a line that a fault leaves
+  valid or pinned shows only where a test counts hits or pin overflows exactly. `cache_flash_clear`
+  does so on every build, and the refill phase of `cache_fast_memory` and `gls_cache` only on
+  one-port builds.
 - Two test plan cover points are waived (`dv/coverage/cover_waivers.txt`): the cache's
   `c_hit_beside_memory_beat`, which the memory-first arbitration makes rare at the ports, and a
   cross of an out-of-range abort with port 2, which the coverage runs picked on the tree before
