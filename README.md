@@ -367,18 +367,56 @@ reduced inference build holds 20 `fakeram7_256x256`, 125 `fakeregfile_128x64` an
 ### Floorplan
 
 The RAM macros carry their pins and power rails on M4, and their obstruction covers M1 to M4.
-With the 2 um macro halo of earlier runs, the whole reduced inference build kept 12,115 router
-violations, nearly all M4 spacing faults within 3 um of the macros. With a 10 um halo the
-reorder buffer, which holds four `fakeram7_256x256` and four `fakeregfile_128x64`, routed clean
-at the first attempt, and a trial with a 20 um halo, 35% utilization and a place density of
-0.45 still had 277 M4 violations after six iterations and was stopped. Every unit is laid out
-with these settings of `syn/pnr/config.mk`:
+Every signal pin of `fakeregfile_128x64` and `fakeram7_256x256` is a 24 nm square at one edge of
+the macro, and the macro's own M4 rails begin 24 nm further in, level with many of the pins.
+The rails of `fakeregfile_32x46` begin 48 nm further in. With the 2 um macro halo of earlier
+runs, the whole reduced inference build kept 12,115 router violations, nearly all M4 spacing
+faults within 3 um of the macros. A 10 um halo left the reorder buffer clean but not the split
+unit, the reducer, the index unit, the merge unit, the cache, the write port or the gradient
+loader.
+
+The faults come from the way the router enters a pin. It can run along M4 from outside the
+macro and end on the pin, or drop a via from M5 onto it. On a 24 nm pin the via's M4 enclosure
+and the patch that gives it the minimum area reach into the gap to the rail or to the
+obstruction. Which way the router takes varies from macro to macro with the placement. The
+split unit shows this. It was laid out with the earlier settings and the router cut to five
+iterations (`make pnr-layout PNR_UNIT=split PNR_ROUTE_ARGS='-droute_end_iter 5 ...'`), and its
+violations were classed with `syn/pnr/drc_classes.py`. Both of its register files are placed
+unrotated (R0) with their pins to the left. One faces the back of the other across 10.8 um.
+None of its pins was entered from M5, and it had no violation. The other faces 124 um of open
+core. It had 126 of its 210 pins entered from M5 and all 308 violations of the unit:
+
+| Layer | Objects that meet | Violations |
+|---|---|---|
+| M4 | signal wire and macro rail (68 shorts, 53 spacing, 54 end of line, 6 corner) | 181 |
+| M4 | signal wire and macro obstruction (spacing) | 90 |
+| M4 | two shapes of one signal net just outside the pin (end of line, corner) | 26 |
+| V4 | two cuts of one signal net at the pin (cut spacing) | 11 |
+| M4, V4 | power strap or via of the macro grid | 0 |
+
+The grid's nearest V4 vias on that macro sat 2.3 um from the pin edge. The reorder buffer, the
+reducer and the merge unit were laid out the same way, and all three routed clean. Their 42
+macros sat in all four orientations that keep the pins on a vertical edge (R0, R180, MX and MY),
+with 10.1 um to 141 um of open core in front of the pins and the grid's M5 straps 0.04 um to
+2.5 um from the pin edge, so none of these sets them apart from the failing macro. What does is
+that every pin of theirs was entered along M4, except for 132 pins of one reorder buffer
+register file, whose vias were centred 3 nm outside the macro's edge. The reducer and the merge
+unit, which had kept 334 and 1,533 violations in earlier layouts, routed clean with no change
+to the layout settings, so their faults came and went with the placement.
+
+The layout therefore keeps M5 clear over every macro's pin column. `syn/pnr/macro_pin_edges.tcl`,
+run after the power grid, puts a routing blockage on the layer above the pins from 48 nm
+outside the pin edge to 100 nm inside it, where the register files' M4 obstruction begins. The
+router then enters every pin along M4, where each pin has a track of its own, because the pins
+lie three tracks apart. The blockage takes three M5 tracks along each pin edge and no area.
+Every unit is laid out with these settings of `syn/pnr/config.mk`:
 
 | Setting | Value | Reason |
 |---|---|---|
+| `POST_PDN_TCL` | `syn/pnr/macro_pin_edges.tcl` | M5 blockage over each macro's pin column, so that no via drops onto a pin |
 | `MACRO_PLACE_HALO` | 10 10 | room beside each macro's pin edge for the wires into its M4 pins |
 | `DIE_AREA`, `CORE_AREA` | 170 x 170 um die for the units whose pins outgrow their cells | a unit alone carries the whole job table on its ports, about 4,400 pins, which need about 160 um of each edge at two tracks a pin |
-| `CORE_UTILIZATION` | 50, and 20 for the index unit | room for the index unit's 97 register files with their halos, which did not cure its faults (see Results) |
+| `CORE_UTILIZATION` | 50, and 20 for the index unit | room for the index unit's 97 register files with their halos |
 
 The units on a fixed die are `glue`, `regs`, `split`, `gather`, `reduce`, `post`,
 `out_stream`, `train_regs`, `train_out_axi` and the update unit's front end, read and write
@@ -391,28 +429,37 @@ Every figure below is from `make pnr-report` on this tree, after the layout and 
 unit under `make pnr-unit` (or its steps `make pnr-layout` and `make pnr-eq`). Slack is the
 worst of the unit, in ps, with the total of negative slack beside it, and utilization is the
 share of the core that cells and macros take. Units marked with an asterisk were routed before
-the router was let move its tracks to pins (see `tools/README.rst`), with everything else as
-now.
+the router was let move its tracks to pins (see `tools/README.rst`). The blockage over the
+macros' pin columns (see Floorplan) changes only units with macros. Of those, `post` and
+`train_update_sum`, whose macros are all `fakeregfile_32x46`, were laid out before it, and the
+others after it, each at its first attempt.
 
 | Unit | Cells | Flops | Macros | Utilization | WC setup WNS / TNS (ps) | WC hold WNS / TNS (ps) | BC setup WNS / TNS (ps) | BC hold WNS / TNS (ps) | Unrouted nets | Router DRC violations | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `glue` | 11 | 2 | 0 | 0.0% | +1022.8 / 0 | +68.1 / 0 | +1022.8 / 0 | +31.5 / 0 | 0 | 0 | pass, 3 s |
 | `regs`* | 24,548 | 4,108 | 0 | 11.1% | +402.8 / 0 | +83.0 / 0 | +756.1 / 0 | +38.6 / 0 | 0 | 0 | pass, 83 s |
+| `split` | 12,319 | 2,055 | 2 | 7.9% | +172.8 / 0 | +21.5 / 0 | +678.8 / 0 | +19.7 / 0 | 0 | 0 | pass, 15 s |
 | `gather`* | 25,554 | 5,374 | 0 | 13.1% | +216.2 / 0 | +54.0 / 0 | +865.1 / 0 | +22.6 / 0 | 0 | 0 | pass, 110 s |
-| `rob`* | 58,408 | 11,369 | 8 | 53.6% | +240.0 / 0 | +60.3 / 0 | +811.5 / 0 | +18.1 / 0 | 0 | 0 | pass, 300 s |
+| `rob` | 56,617 | 11,369 | 8 | 53.3% | +300.3 / 0 | +72.0 / 0 | +805.0 / 0 | +15.9 / 0 | 0 | 0 | pass, 38 s |
+| `cache` | 157,383 | 37,769 | 10 | 55.1% | +266.6 / 0 | +44.5 / 0 | +694.6 / 0 | +12.6 / 0 | 0 | 0 | pass, 151 s |
 | `unpack`* | 101,025 | 12,641 | 0 | 53.4% | +169.5 / 0 | +63.4 / 0 | +912.5 / 0 | +24.3 / 0 | 0 | 0 | pass, 561 s |
+| `reduce` | 30,667 | 5,920 | 4 | 19.2% | +124.1 / 0 | +66.9 / 0 | +610.0 / 0 | +27.7 / 0 | 0 | 0 | pass, 28 s |
+| `merge` | 60,052 | 9,528 | 30 | 51.6% | +76.7 / 0 | +43.2 / 0 | +720.0 / 0 | +15.4 / 0 | 0 | 0 | pass, 47 s |
 | `post` | 47,400 | 5,859 | 9 | 25.5% | +175.7 / 0 | +37.1 / 0 | +784.4 / 0 | +21.3 / 0 | 0 | 0 | pass, 212 s |
 | `out_stream`* | 5,715 | 722 | 0 | 2.2% | +907.5 / 0 | +48.4 / 0 | +979.6 / 0 | +41.5 / 0 | 0 | 0 | pass, 9 s |
 | `train_regs` | 29,207 | 5,398 | 0 | 13.6% | +372.2 / 0 | +63.6 / 0 | +769.2 / 0 | +36.5 / 0 | 0 | 0 | pass, 25 s |
+| `train_out_axi` | 58,895 | 10,196 | 3 | 30.8% | +282.3 / 0 | +53.5 / 0 | +881.3 / 0 | +21.4 / 0 | 0 | 0 | pass, 32 s |
+| `train_update_grad` | 38,782 | 7,879 | 16 | 35.4% | +265.6 / 0 | +40.3 / 0 | +883.0 / 0 | +8.5 / 0 | 0 | 0 | pass, 48 s |
 | `train_update_sum` | 66,490 | 9,830 | 48 | 54.6% | +141.5 / 0 | +48.4 / 0 | +828.0 / 0 | +19.6 / 0 | 0 | 0 | pass, 58 s |
 | `train_update_read` | 1,542 | 192 | 0 | 0.6% | +252.5 / 0 | +46.3 / 0 | +668.4 / 0 | +40.9 / 0 | 0 | 0 | pass, 1 s |
 | `train_update_write` | 3,064 | 177 | 0 | 1.1% | +475.3 / 0 | +60.5 / 0 | +763.3 / 0 | +35.4 / 0 | 0 | 0 | pass, 1 s |
 
 The report also sets the sum of the cells of the units laid out beside the cells of the whole
-build after synthesis: 262,661 against 518,933 for the reduced inference build (`make
-pnr-report`) and 332,701 against 1,138,195 for the reduced training build (`make pnr-report
-PNR_BUILD=train_reduced`), where the units that did not pass or were not reached count nothing.
-The build holds two unpack units and two reducers where the
+build after synthesis. Before the units laid out with the blockage over the pin columns passed,
+it gave 262,661 against 518,933 for the reduced inference build (`make pnr-report`) and 332,701
+against 1,138,195 for the reduced training build (`make pnr-report PNR_BUILD=train_reduced`),
+where the units that did not pass or were not reached counted nothing. These sums have not been
+taken again with the units above. The build holds two unpack units and two reducers where the
 table lists one of each, and layout adds buffers and the clock tree. The row arbiters of a
 build with one port have a single input each and are only wiring, so the `glue` unit holds
 little more than the reset synchronizer's two flops.
@@ -445,14 +492,15 @@ wrappers synthesize (`make pnr-synth PNR_UNIT=<unit>`), with these figures under
 | `train_update_adagrad` | 99,501 | missed by 18 ps |
 | `train_update_row` | 186,383 | missed by 71 ps |
 
-The RAM macros of the split unit, the reducer, the index unit, the merge unit, the cache, the
-write port and the gradient loader kept spacing faults at their pin edges, where each M4 pin of a `fakeregfile_128x64` or a
-`fakeram7_256x256` ends 24 nm from the macro's own M4 power rails. The same two macros routed
-clean in the reorder buffer, and the `fakeregfile_32x46`, whose rails start 48 nm further in,
-routed clean in the post unit (9 of them, on the same 170 um die as the split unit and the
-reducer) and in the sum of squares (48). No setting
-tried here cured these units, and none of them was laid out a third time.
-
+With the blockage over the pin columns, the reorder buffer stayed clean, and the split unit, the
+reducer, the merge unit, the cache, the write port and the gradient loader routed clean at
+their first attempt, where they had kept 130, 334, 1,533, 670, 405 and 590 violations at their
+macros' pin edges before. The router's own check lists, apart from its count, 2 to 15 places in
+each of these units where an M5 strap of the power grid lies in the blockage (DRT-9916). A
+blockage draws no metal, and the flow removes it before the final layout, so these are no
+faults. The write port's wrapper now brings out the port's snoop handshake. With the snoop
+acknowledge left open, synthesis had removed the payload register file, and the equivalence
+checker found the RTL's register file with no partner in the netlist.
 
 A run leaves its files in `build/pnr/cur_unit_<unit>/` and its proof in
 `build/signoff/cur_unit_<unit>/routed/`, outside the repository. No pictures of the layout are
