@@ -43,6 +43,8 @@ rtl/update/cur_update_delay.sv
 rtl/update/cur_update_queue.sv
 rtl/update/cur_update_hazard.sv
 rtl/update/cur_update_grad.sv
+rtl/update/cur_update_lanes.sv
+rtl/update/cur_update_row_ctl.sv
 rtl/update/cur_update_row.sv
 rtl/update/cur_update_sum.sv
 rtl/update/cur_update_rate.sv
@@ -50,6 +52,7 @@ rtl/update/cur_update_ctl_front.sv
 rtl/update/cur_update_ctl_read.sv
 rtl/update/cur_update_ctl_write.sv
 rtl/update/cur_update_ctl_adagrad.sv
+rtl/update/cur_update_glue.sv
 rtl/update/cur_update.sv
 rtl/cache/cur_cache_state.sv
 rtl/cache/cur_cache_pin.sv

@@ -42,8 +42,8 @@ for spec in "control:$control" "data:$data"; do
       case $unit:$file in
         update:*/cur_fp_div.sv | update:*/cur_fp_sqrt.sv | update:*/cur_update_rate.sv | \
           update:*/cur_update_sum.sv | update:*/cur_update_delay.sv) test=unit:update_arith ;;
-        update:*/cur_update_grad.sv | update:*/cur_update_row.sv | update:*/cur_update_align.sv | \
-          update:*/cur_update_queue.sv) test=unit:update_data ;;
+        update:*/cur_update_grad.sv | update:*/cur_update_row*.sv | update:*/cur_update_align.sv | \
+          update:*/cur_update_queue.sv | update:*/cur_update_lanes.sv) test=unit:update_data ;;
         update:*/cur_update_hazard.sv) test=unit:hazard ;;
         update:*) test=unit:update ;;
         idx:*/cur_idx_bwd.sv) test=unit:idx_bwd ;;

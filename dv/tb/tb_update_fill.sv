@@ -88,7 +88,7 @@ endmodule
 bind cur_update tb_update_fill u_update_fill (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
-    .credit_i  (32'(issue_credit_q)),
+    .credit_i  (32'(u_glue.issue_credit_q)),
     .push_i    ({
       u_adagrad.u_state_writes.push,
       u_adagrad.u_shadow.push,
@@ -96,8 +96,8 @@ bind cur_update tb_update_fill u_update_fill (
       u_adagrad.u_sum_asks.push,
       u_adagrad.u_state_reads.push,
       u_adagrad.u_pending.push,
-      u_row.u_line_queue.push,
-      u_row.u_ctx_queue.push,
+      u_row.u_ctl.u_line_queue.push,
+      u_row.u_ctl.u_ctx_queue.push,
       u_rows.push,
       1'b0
     }),
@@ -108,13 +108,13 @@ bind cur_update tb_update_fill u_update_fill (
       u_adagrad.u_sum_asks.out_valid_o && u_adagrad.u_sum_asks.out_ready_i,
       u_adagrad.u_state_reads.out_valid_o && u_adagrad.u_state_reads.out_ready_i,
       u_adagrad.u_pending.out_valid_o && u_adagrad.u_pending.out_ready_i,
-      u_row.u_line_queue.out_valid_o && u_row.u_line_queue.out_ready_i,
-      u_row.u_ctx_queue.out_valid_o && u_row.u_ctx_queue.out_ready_i,
+      u_row.u_ctl.u_line_queue.out_valid_o && u_row.u_ctl.u_line_queue.out_ready_i,
+      u_row.u_ctl.u_ctx_queue.out_valid_o && u_row.u_ctl.u_ctx_queue.out_ready_i,
       u_rows.out_valid_o && u_rows.out_ready_i,
       1'b0
     }),
     .claim_i   (claim_valid),
     .response_i(beat_valid_i && beat_ready_o),
-    .halt_i    (halt_q)
+    .halt_i    (halt)
 );
 `endif

@@ -89,4 +89,27 @@ package cur_update_pkg;
     logic            err;
   } rdone_t;
 
+  // Stages of the row path's lanes: the scale and rate multiplies, then the subtraction
+  localparam int unsigned LaneMulStages = 3;
+  localparam int unsigned LaneAddStages = 4;
+
+  // Claimed update, as parked in the hazard table
+  typedef struct packed {
+    logic [31:0]          index;
+    logic [GradSlotW-1:0] handle;
+    logic [GradSlotW-1:0] slot;
+    logic [FpW-1:0]       scale;
+    logic [BagW-1:0]      bag;
+    logic [31:0]          pos;
+  } claim_t;
+
+  // Row read waiting for the read port
+  typedef struct packed {
+    logic [HazW-1:0]      entry;
+    logic [AddrW-1:0]     addr;
+    logic [GradSlotW-1:0] slot;
+    logic [FpW-1:0]       scale;
+    logic [FpW-1:0]       rate;
+  } row_item_t;
+
 endpackage

@@ -12,6 +12,8 @@ rtl/update/cur_update_delay.sv
 rtl/update/cur_update_queue.sv
 rtl/update/cur_update_align.sv
 rtl/update/cur_update_grad.sv
+rtl/update/cur_update_lanes.sv
+rtl/update/cur_update_row_ctl.sv
 rtl/update/cur_update_row.sv
 rtl/update/cur_update_sum.sv
 rtl/update/cur_update_rate.sv
@@ -20,5 +22,6 @@ rtl/update/cur_update_ctl_front.sv
 rtl/update/cur_update_ctl_read.sv
 rtl/update/cur_update_ctl_write.sv
 rtl/update/cur_update_ctl_adagrad.sv
+rtl/update/cur_update_glue.sv
 rtl/update/cur_update.sv
 dv/unit/update/tb_update.sv

@@ -8,5 +8,7 @@ rtl/arith/cur_fp_div.sv
 rtl/update/cur_update_align.sv
 rtl/update/cur_update_queue.sv
 rtl/update/cur_update_grad.sv
+rtl/update/cur_update_lanes.sv
+rtl/update/cur_update_row_ctl.sv
 rtl/update/cur_update_row.sv
 dv/unit/update_data/tb_update_data.sv
