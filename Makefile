@@ -116,7 +116,9 @@ synth:
 PNR_UNITS_reduced       := glue regs idx split gather rob cache unpack reduce merge post out_stream
 PNR_UNITS_train_reduced := glue split gather rob unpack reduce merge post train_regs train_idx \
                            train_out_axi train_update_front train_update_adagrad train_update_grad \
-                           train_update_sum train_update_row train_update_read train_update_write
+                           train_update_sum train_update_row_ctl train_update_lanes \
+                           train_update_read train_update_write train_update_hazard train_update_rows \
+                           train_update_glue
 PNR_UNITS ?= $(PNR_UNITS_$(PNR_BUILD))
 
 # Layout of every unit of one build at the stated clock, outside CI; a failed unit stops none
