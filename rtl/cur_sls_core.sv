@@ -85,14 +85,25 @@ module cur_sls_core #(
   /* verilator lint_on UNUSEDSIGNAL */
   cache_cnt_t  [       P-1:0] cache_cnt;
 
-  assign job_table_o      = job_table;
-  assign abort_o          = abort;
+  assign job_table_o = job_table;
+  assign abort_o     = abort;
 
   // Merge forward and backward completions, forward first
-  assign done_valid       = done_valid_i || upd_done_valid;
-  assign done             = done_valid_i ? done_i : upd_done_i;
-  assign done_ready_o     = done_ready;
-  assign upd_done_ready_o = done_ready && !done_valid_i;
+  cur_stream_merge #(
+      .data_t(done_t)
+  ) u_done_merge (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .first_valid_i (done_valid_i),
+      .first_ready_o (done_ready_o),
+      .first_i       (done_i),
+      .second_valid_i(upd_done_valid),
+      .second_ready_o(upd_done_ready_o),
+      .second_i      (upd_done_i),
+      .out_valid_o   (done_valid),
+      .out_ready_i   (done_ready),
+      .out_o         (done)
+  );
 
   cur_regs #(
       .Cfg      (Cfg),
@@ -301,10 +312,21 @@ module cur_sls_core #(
 
     // Let update reads into port 0 only while gather 0 is idle
     if (p == 0) begin : g_upd_rd
-      assign rob_rd_valid[p] = rd_valid[p] || upd_rd_valid;
-      assign rob_rd[p]       = rd_valid[p] ? rd[p] : upd_rd_i;
-      assign rd_ready[p]     = rob_rd_ready[p];
-      assign upd_rd_ready_o  = rob_rd_ready[p] && !rd_valid[p];
+      cur_stream_merge #(
+          .data_t(rd_t)
+      ) u_rd_merge (
+          .clk_i         (clk_i),
+          .rst_ni        (rst_ni),
+          .first_valid_i (rd_valid[p]),
+          .first_ready_o (rd_ready[p]),
+          .first_i       (rd[p]),
+          .second_valid_i(upd_rd_valid),
+          .second_ready_o(upd_rd_ready_o),
+          .second_i      (upd_rd_i),
+          .out_valid_o   (rob_rd_valid[p]),
+          .out_ready_i   (rob_rd_ready[p]),
+          .out_o         (rob_rd[p])
+      );
     end else begin : g_gather_rd
       assign rob_upd_beat_ready[p] = 1'b0;
       assign rob_rd_valid[p]       = rd_valid[p];

@@ -5,6 +5,7 @@ rtl/common/cur_ram_1p.sv
 rtl/common/cur_ram_1r1w.sv
 rtl/common/cur_rr_arb.sv
 rtl/common/cur_rst_sync.sv
+rtl/common/cur_stream_merge.sv
 rtl/arith/cur_fp_add.sv
 rtl/arith/cur_fp_max.sv
 rtl/arith/cur_fp_mul.sv
