@@ -287,12 +287,23 @@ wrappers add no logic.
 | `post` | `cur_post` | once |
 | `out_stream` | `cur_out_stream` | once, inference |
 | `train_out_axi` | `cur_out_axi` | once, training |
-| `train_update_*` | the parts of `cur_update` | once, training |
+| `train_update_front` | `cur_update_ctl_front` | once, training |
+| `train_update_adagrad` | `cur_update_ctl_adagrad` | once, training |
+| `train_update_grad` | `cur_update_grad` | once, training |
+| `train_update_sum` | `cur_update_sum` | once, training |
+| `train_update_row_ctl` | `cur_update_row_ctl`, the row path without its lanes | once, training |
+| `train_update_lanes` | `cur_update_lanes`, eight lanes of the row path | twice, training |
+| `train_update_read`, `train_update_write` | `cur_update_ctl_read`, `cur_update_ctl_write` | once, training |
+| `train_update_hazard` | `cur_update_hazard` | once, training |
+| `train_update_rows` | the row read queue, a `cur_update_queue` of 128 reads | once, training |
+| `train_update_glue` | `cur_update_glue`, the issue pipeline, releases, errors and completion | once, training |
+| `train_core_merge` | the training core's two `cur_stream_merge` | once, training |
 
 The only logic of the inference tops outside these units is the reset synchronizer and the row
-arbiters, which the `glue` unit holds, and the rest is wiring. The training core adds two
-multiplexers, which merge the update unit's reads into port 0 and its completions into those of
-the forward path. They are not laid out apart (see the known issues).
+arbiters, which the `glue` unit holds, and the rest is wiring. The training core adds two stream
+merges (`cur_stream_merge`), which take the update unit's reads into port 0 and its completions
+into those of the forward path, and the `train_core_merge` unit holds both. In the inference
+build their second inputs are tied off, so they reduce to wires.
 
 The training build shares the units `glue`, `split`, `gather`, `rob`, `unpack`, `reduce`,
 `merge` and `post` with the inference build, because these modules do not read the training
@@ -301,7 +312,11 @@ gate for gate as those of the inference wrappers. The update unit has 537,981 ce
 synthesis (`make pnr-synth PNR_UNIT=train_update`), past the 150,000 at which a unit is laid
 out in parts, so `make pnr PNR_BUILD=train_reduced` lays out its parts: the front end
 (`cur_update_ctl_front`), the Adagrad control, the gradient loader, the ordered sum of squares,
-the row path, and the read and write control.
+the row path's control and lanes, the read and write control, the hazard table, the row read
+queue and the control between these parts (`cur_update_glue`). `cur_update` itself holds only
+their instances and wires. The row path (`cur_update_row`) has 189,182 cells after synthesis
+(`make pnr-synth PNR_BUILD=train_reduced PNR_UNIT=train_update_row`), so its sixteen lanes are
+laid out as two halves of 70,436 cells apart from its control of 53,470 cells.
 
 The clock is 1,739 ps (575 MHz) and is timed at two corners, WC (slow cells, 0.63 V, 100 C)
 and BC (fast cells, 0.77 V, 25 C). Every input of a unit has a maximum delay of 20% and a
@@ -345,7 +360,8 @@ unit under `make pnr-unit` (or its steps `make pnr-layout` and `make pnr-eq`). S
 worst of the unit, in ps, with the total of negative slack beside it, and utilization is the
 share of the core that cells and macros take. Units marked with an asterisk were routed before
 the router was let move its tracks to pins (see `tools/README.rst`), with everything else as
-now.
+now. Units marked with a dagger were laid out with the routing blockage over the RAM macros' pin
+columns (`syn/pnr/macro_pin_edges.tcl`), and those above them without it.
 
 | Unit | Cells | Flops | Macros | Utilization | WC setup WNS / TNS (ps) | WC hold WNS / TNS (ps) | BC setup WNS / TNS (ps) | BC hold WNS / TNS (ps) | Unrouted nets | Router DRC violations | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -360,13 +376,25 @@ now.
 | `train_update_sum` | 66,490 | 9,830 | 48 | 54.6% | +141.5 / 0 | +48.4 / 0 | +828.0 / 0 | +19.6 / 0 | 0 | 0 | pass, 58 s |
 | `train_update_read` | 1,542 | 192 | 0 | 0.6% | +252.5 / 0 | +46.3 / 0 | +668.4 / 0 | +40.9 / 0 | 0 | 0 | pass, 1 s |
 | `train_update_write` | 3,064 | 177 | 0 | 1.1% | +475.3 / 0 | +60.5 / 0 | +763.3 / 0 | +35.4 / 0 | 0 | 0 | pass, 1 s |
+| `train_update_front`† | 53,345 | 11,755 | 12 | 40.3% | +203.2 / 0 | +39.3 / 0 | +715.6 / 0 | +10.9 / 0 | 0 | 0 | pass, 99 s |
+| `train_update_adagrad`† | 133,738 | 28,704 | 12 | 58.3% | +82.0 / 0 | +24.5 / 0 | +634.9 / 0 | +12.6 / 0 | 0 | 0 | pass, 101 s |
+| `train_update_hazard` | 25,671 | 5,267 | 3 | 53.7% | +123.8 / 0 | +40.1 / 0 | +785.0 / 0 | +9.2 / 0 | 0 | 0 | pass, 36 s |
+| `train_update_rows`† | 3,191 | 598 | 3 | 53.4% | +761.4 / 0 | +25.4 / 0 | +1081.4 / 0 | +25.7 / 0 | 0 | 0 | pass, 4 s |
+| `train_update_glue`† | 27,420 | 3,798 | 6 | 11.0% | +132.7 / 0 | +20.6 / 0 | +659.8 / 0 | +12.9 / 0 | 0 | 0 | pass, 19 s |
+| `train_update_row_ctl`† | 77,246 | 12,828 | 3 | 39.0% | +315.1 / 0 | +4.6 / 0 | +918.6 / 0 | +12.9 / 0 | 0 | 0 | pass, 27 s |
+| `train_update_lanes` | 77,946 | 9,136 | 0 | 53.4% | +163.6 / 0 | +45.2 / 0 | +966.6 / 0 | +33.9 / 0 | 0 | 0 | pass, 94 s |
+| `train_core_merge` | 1,253 | 0 | 0 | 0.4% | +604.1 / 0 | +152.4 / 0 | +829.3 / 0 | +118.5 / 0 | 0 | 0 | pass, 3 s |
 
 The report also sets the sum of the cells of the units laid out beside the cells of the whole
 build after synthesis: 262,661 against 518,933 for the reduced inference build (`make
 pnr-report`) and 332,701 against 1,138,195 for the reduced training build (`make pnr-report
 PNR_BUILD=train_reduced`), where the units that did not pass or were not reached count nothing.
-The build holds two unpack units and two reducers where the
-table lists one of each, and layout adds buffers and the clock tree. The row arbiters of a
+The training figure was taken before the units from `train_update_front` on were laid out, and
+these add 399,810 cells. The training build was not synthesized again after the update unit was
+cut into these parts, so `make pnr-report PNR_BUILD=train_reduced` now stops at the missing
+summary of that synthesis after it has listed the units. The build holds two unpack units, two
+reducers and two halves of the row path's lanes where the table lists one of each, and layout
+adds buffers and the clock tree. The row arbiters of a
 build with one port have a single input each and are only wiring, so the `glue` unit holds
 little more than the reset synchronizer's two flops.
 
@@ -387,16 +415,16 @@ routing, from the flow's logs.
 | `cache` | 1: halo 10 um, 50% utilization, tracks moved to pins | 670 after four rounds, 614 on M4, at the macros' pin edges; not laid out again for want of time | WC setup +266.1, hold +4.4 |
 | `reduce` | 1: 50% utilization | not routed: its 4,823 pins did not fit on the die's edge | none |
 | `reduce` | 2: 170 um die, tracks moved to pins | 334 after five rounds, 302 on M4, at the register files' pin edges | WC setup +102.6, hold +24.5 |
+| `train_idx` | 1: 20% utilization, routing blocked over the macros' pin columns | 0, and no unrouted net, among its 101 macros | WC setup -127.2 in the final report (TNS -887.9, 9 endpoints on paths from or to ports, the worst at the output `ready_valid_o`, while every path between registers met with 14.2 ps to spare), hold +58.3, BC setup +567.8, BC hold +1.6; its routed netlist was proved equal to its RTL in 105 s; not laid out again, since the miss is the output path that the inference `idx` also misses |
 
-These units of the reduced training build were not reached and have not been laid out. Their
-wrappers synthesize (`make pnr-synth PNR_UNIT=<unit>`), with these figures under the 5% derate:
-
-| Unit | Cells after synthesis | Estimate against 1,739 ps |
-|---|---|---|
-| `train_idx` | 148,164 | met, 16 ps to spare |
-| `train_update_front` | 45,076 | met, 0 ps to spare |
-| `train_update_adagrad` | 99,501 | missed by 18 ps |
-| `train_update_row` | 186,383 | missed by 71 ps |
+Every unit of the reduced training build has now been laid out at least once. The synthesis
+estimates of three units that passed missed the clock under the 5% derate, and their layouts
+met it. The Adagrad control missed by 18 ps on paths inside the FP adder of its state update and
+the FP multiplier of its mean, the same modules that the reducers and the row path use.
+The update unit's control between its parts missed by 15 ps on the 32-bit add of the table base
+to the low product of the row address, and the hazard table by 6 ps on the hash of the index
+from its input port (`make pnr-synth PNR_BUILD=train_reduced PNR_UNIT=<unit>`). The whole row
+path misses by 16 ps on the same estimate, and its control and lanes meet it apart.
 
 The RAM macros of the split unit, the reducer, the index unit, the merge unit, the cache, the
 write port and the gradient loader kept spacing faults at their pin edges, where each M4 pin of a `fakeregfile_128x64` or a
