@@ -6,6 +6,7 @@ rtl/common/cur_ram_1p.sv
 rtl/common/cur_ram_1r1w.sv
 rtl/common/cur_rr_arb.sv
 rtl/common/cur_rst_sync.sv
+rtl/common/cur_stream_merge.sv
 rtl/arith/cur_fp_add.sv
 rtl/arith/cur_fp_max.sv
 rtl/arith/cur_fp_mul.sv
@@ -43,6 +44,8 @@ rtl/update/cur_update_delay.sv
 rtl/update/cur_update_queue.sv
 rtl/update/cur_update_hazard.sv
 rtl/update/cur_update_grad.sv
+rtl/update/cur_update_lanes.sv
+rtl/update/cur_update_row_ctl.sv
 rtl/update/cur_update_row.sv
 rtl/update/cur_update_sum.sv
 rtl/update/cur_update_rate.sv
@@ -50,6 +53,7 @@ rtl/update/cur_update_ctl_front.sv
 rtl/update/cur_update_ctl_read.sv
 rtl/update/cur_update_ctl_write.sv
 rtl/update/cur_update_ctl_adagrad.sv
+rtl/update/cur_update_glue.sv
 rtl/update/cur_update.sv
 rtl/cache/cur_cache_state.sv
 rtl/cache/cur_cache_pin.sv
