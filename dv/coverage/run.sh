@@ -146,8 +146,8 @@ for variant in infer train; do
   cover=dv/coverage/cover.sv
   [ "$variant" = train ] && cover=dv/coverage/cover_train.sv
   verilator_coverage --write "$COV_DIR/merged_$variant.dat" "${data[@]}"
-  "$PY" dv/coverage/summary.py "$COV_DIR/merged_$variant.dat" --exclusions dv/coverage/exclusions.txt --waivers dv/coverage/cover_waivers.txt \
-    --cover-file "$cover" --cover-file dv/coverage/cover_cache.sv \
+  "$PY" dv/coverage/summary.py "$COV_DIR/merged_$variant.dat" --exclusions dv/coverage/exclusions.txt \
+    --waivers dv/coverage/cover_waivers.txt --part --cover-file "$cover" --cover-file dv/coverage/cover_cache.sv \
     --cover-file dv/coverage/cover_cache_internal.sv \
     --missed "$COV_DIR/missed_$variant.txt" >"$COV_DIR/summary_$variant.txt" || true
   grep -E "^(total|cover points)" "$COV_DIR/summary_$variant.txt" || true

@@ -159,6 +159,8 @@ def main():
     parser.add_argument("--min-branch", type=float, default=90.0)
     parser.add_argument("--missed", help="write uncovered RTL points to this file")
     parser.add_argument("--waivers", help="cover points that may stay unhit, each with a reason")
+    parser.add_argument("--part", action="store_true",
+                        help="the data holds one variant only, so a waiver of a point it lacks is no error")
     args = parser.parse_args()
     cover_files = {os.path.normpath(f) for f in
                    (args.cover_file or ["dv/coverage/cover.sv", "dv/coverage/cover_train.sv",
@@ -278,6 +280,18 @@ def main():
     for name in sorted(waivers):
         if covers.get(name) == 0:
             print(f"  waived {name}: {waivers[name]}")
+
+    # Refuse a stale waiver, so that the list holds only points that stay unhit
+    for name in sorted(waivers):
+        if name not in covers:
+            if args.part:
+                print(f"  waiver of {name} not checked, because this data holds no such point")
+                continue
+            print(f"FAIL: waiver of {name}, which is no cover point in the coverage data")
+            status = 1
+        elif covers[name] > 0:
+            print(f"FAIL: waiver of {name}, which was hit {covers[name]} times and must be removed")
+            status = 1
     missed = sum(1 for name, c in covers.items() if c == 0 and name not in waivers)
     if missed:
         print(f"FAIL: {missed} test plan cover points missed")
