@@ -136,6 +136,29 @@ tree has been timed to its end. One run on 8 cores, started on a fresh clone wit
 after 18 minutes, the tests and proofs after 68 minutes and coverage after 80 minutes. The
 coverage stage now runs three simulations at a time on 8 cores.
 
+The coverage builds are compiled at -O1 (`COV_OPT` of `dv/coverage/run.sh`), where they were
+compiled at -O0 before. Three long coverage runs on the default build (`target2_c16`,
+`cache_counter_identity` and `cache_pin_window`), with the compile of that build, took these
+processor times (user and system):
+
+| `COV_OPT` | Compile and the rest | The three runs | Total |
+|---|---|---|---|
+| -O0 | 348 s | 889 s | 1,237 s |
+| -O1 | 642 s | 216 s | 858 s |
+| -O2 | 1,558 s | 257 s | 1,815 s |
+
+Each total is from `COV_OPT=-O1 COV_RUNS=list COV_JOBS=2 /usr/bin/time bash dv/coverage/run.sh`
+with the three runs in the list, and each run's time is from its simulator's closing line. The
+code that runs once at the start was compiled at -O0 in all three. The machine carried a load
+of 20 to 40 on 8 cores, so these times are higher than on an idle machine, and `target2_c16`
+took 656 s at -O0 against the 303 s that `runs.txt` gives. At -O0 that run was stopped by the
+wall-clock limit, and its time was read from its own log after it ended.
+
+On two cores every stage of `.ci/run` got one job, so the test stage ran its simulations one at
+a time and could end alone on one core while the other idled. The tests and the mutants now
+run two at a time there. The simulator options of the test stage were measured on one test,
+and none of them was taken (see `tools/`). No run of `.ci/run` was timed after these changes.
+
 `make coverage` runs the 37 top-level runs listed in `dv/coverage/runs.txt`, on the default
 and training builds. `dv/coverage/select.py` picked them from the coverage data of all 114
 runs on the default, reduced and training builds (`make coverage COV_ALL=1`), as a cheap set
@@ -554,7 +577,7 @@ the make target that measured it. The first six come from one run of `.ci/run` o
 | Unit and top-level tests | 122 passed, 0 failed, and the 4 listed known issues `cache_hot_zipf`, `bwd_rate_sgd`, `bwd_queue_fill` and `bwd_rate_adagrad` failed | `make test` |
 | Line, branch and cover point coverage | 99.3% of lines, 98.5% of branches, 183 of 185 cover points, the other two waived with their reasons in `dv/coverage/cover_waivers.txt`. One run, `cache_train_shared_state`, failed on the old stale-fill check (see Formal proofs) and has not been run again with the new one | `make coverage` |
 | Formal proofs, bounded | 18 of 19 tasks passed at depths of 9 to 20 cycles. The cache's fill task failed, because its checker expected a stale fill's line to be invalid one cycle after the fill, where the cache now leaves it valid until its snoop's state change two cycles after the acknowledge. The checker now looks three cycles after the fill, and the fill and cover tasks then passed when run alone | `make formal` |
-| Mutants | 45 killed, 2 proved equivalent, 2 waived, 0 survived, and m51 skipped because its line is gone from the cache's lookup | `make mutants` |
+| Mutants | 46 killed, 2 proved equivalent, 2 waived, 0 survived, of 50 rows. The rows of m29 and m51 left the table because their lines are gone, and m55 and m56 were drawn in their place. The five cache and gather rows m52 to m56 were run on this tree, and the other rows on the tree before the cache's line-state rework and early miss, which changed no file of theirs | `make mutants` |
 | Synthesis at 575 MHz, the four builds of the Synthesis table | default inference with the cache met with 12 ps to spare; the other three builds not run with the cache (earlier figures met) | `make synth` |
 | Layout at 575 MHz unit by unit, both corners, routed netlists equal to their RTL | not passed: the split unit, the reducer, the index unit, the merge unit and the cache keep router DRC violations at their RAM macros, and the training build's own units are not laid out | `make pnr` |
 | Gate-level run from X of the synthesized reduced builds | pass, no X on any control output after reset, with the model at version 1.1 | `make signoff-gls` |
@@ -622,8 +645,11 @@ hang.
   addresses, two reads and two writes, and leaves out the pseudo-LRU order, the counters, the
   enable, reset and overlapping writes (the ordering models document).
 - The cache's four mutants are all in control logic, because the mutant script's classifier
-  finds no data line in the cache. One of them (m51) was drawn on an earlier version of the
-  lookup and its line is gone, so three run, and no replacement has been drawn yet.
+  finds no data line in the cache.
+- In `make coverage` a run stopped by the wall-clock limit leaves its simulator running,
+  because `dv/coverage/sim.sh` starts the simulator as a child and the limit stops only the
+  script. The simulator then runs to its end and writes its coverage data after the run was
+  counted as failed.
 - Several top-level cache checks are exact only on one-port builds, because the port that reads
   a row is not specified. On multi-port builds `cache_pin_window` checks only the lines that its
   first phase read, `cache_no_alloc` bounds the no-allocate job's hits, and the stale half of
