@@ -469,8 +469,8 @@ worst of the unit, in ps, with the total of negative slack beside it, and utiliz
 share of the core that cells and macros take. Units marked with an asterisk were routed before
 the router was let move its tracks to pins (see `tools/README.rst`). The blockage over the
 macros' pin columns (see Floorplan) changes only units with macros. Of those, `post`,
-`train_update_sum`, `train_update_hazard` and `train_update_lanes` were laid out before it, and
-the others after it, each at its first attempt under it.
+`train_update_sum` and `train_update_hazard` were laid out before it, and the others after it,
+each at its first attempt under it.
 
 | Unit | Cells | Flops | Macros | Utilization | WC setup WNS / TNS (ps) | WC hold WNS / TNS (ps) | BC setup WNS / TNS (ps) | BC hold WNS / TNS (ps) | Unrouted nets | Router DRC violations | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
