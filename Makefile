@@ -164,7 +164,7 @@ GLS_CELLS       ?= $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*
                    $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 SIGNOFF_ARGS     = $(SIGNOFF_TOP) $(SIGNOFF_NETLIST) $(SIGNOFF_OUT) $(SIGNOFF_HINTS)
 SIGNOFF_RUN      = $(SIGNOFF_TOOLS_ENV) PY=$(abspath $(PY)) CUR_CELLS='$(GLS_CELLS)' \
-                   CUR_WALL_LIMIT=$(GLS_TIMEOUT) taskset -c 2-7 bash syn/pnr/signoff.sh
+                   CUR_WALL_LIMIT=$(GLS_TIMEOUT) bash syn/pnr/signoff.sh
 GLS_TIMEOUT     ?= 7200
 
 # Both checks run side by side, and the result fails unless both pass
