@@ -74,7 +74,7 @@ Curassow-SLS interface specification.
      - A 16 by 16 multiply in one stage leaves about 0.24 ns of the 1.739 ns period for flop overhead and wiring at the slow corner.
      - medium
      - About 1.2 ns of logic per stage, and multiplies take two stages. The latency plan still fits in 40 cycles.
-     - make synth (see the README for the figure)
+     - make synth (see Implementation, Synthesis)
    * - 12
      - With 64-bit indices and FP32 weights the 128-bit index port limits rows to 1.33 a cycle, 67% of beat slots.
      - medium
@@ -197,7 +197,7 @@ and the module contracts only.
    * - 8
      - The entry hash (XOR of the index bytes) maps the stride 257 to one entry, so 256 distinct rows run one at a time.
      - low
-     - The entry is now the index modulo x^8 + x^4 + x^3 + x^2 + 1 over GF(2), which gives 256 rows at a stride of 2^n, or 2^n + 1 from 257 up, 256 distinct entries. Collisions cost throughput only, and the README gives the strides that still share entries.
+     - The entry is now the index modulo x^8 + x^4 + x^3 + x^2 + 1 over GF(2), which gives 256 rows at a stride of 2^n, or 2^n + 1 from 257 up, 256 distinct entries. Collisions cost throughput only, and Implementation, Hazard-table entries gives the strides that still share entries.
      - bwd_hash_collide (ordering under collisions)
 
 Slot group review
@@ -253,7 +253,7 @@ table stage register, and the busy, park and release rules use only the entry,
 so ownership does not depend on the hash. The polynomials in the RTL match
 those of the proof (x + 1 at two entries) and of the hazard testbench, which
 passes at 256 entries against the rule, and the rows of bwd_hash_collide, the
-rate test's distinct rows and the strides in the README agree with the
+rate test's distinct rows and the strides in Implementation agree with the
 remainder. A RAM queue fetches only words that were counted a cycle earlier and
 refuses a push when full, so a read never meets a write to the same word. Its
 head shows a word three cycles after the push instead of one, but while a word

@@ -43,8 +43,8 @@ builds=$(printf '%s\n' "${runs[@]}" | awk '{print $2}' | sort -u)
 echo "coverage: ${#runs[@]} runs on the $(echo $builds | sed 's/ /, /g') builds, $COV_JOBS at a time"
 
 # Build one binary per build at -O1, which gave the least compile and run processor time of
-# -O0, -O1 and -O2 (see the README). The code that runs once at the start stays at -O0, as in
-# each of those builds, because it holds the largest generated files.
+# -O0, -O1 and -O2 (see Verification, Coverage). The code that runs once at the start stays at
+# -O0, as in each of those builds, because it holds the largest generated files.
 build_one() {
   local b=$1
   local files=rtl/cur_sls_infer.f

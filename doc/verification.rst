@@ -1,0 +1,382 @@
+============
+Verification
+============
+
+``make test`` is the test command. It runs the unit scripts and top-level tests together,
+longest first by ``dv/tests/run_times.txt``, one simulation per usable core, and compiles each
+build once into ``build/dv/cache``. Each simulation ends at its testbench's cycle watchdog, and a
+wall-clock limit of 30 minutes (``CUR_WALL_LIMIT``) only catches a stalled simulator and fails
+the run.
+
+Continuous integration
+======================
+
+``.ci/run`` installs the Python packages into ``build/venv``, runs lint, elab, test, formal,
+coverage and mutants side by side, each on a share of the cores, and ends with a line
+``N passed, N failed``. Tests listed in ``dv/tests/known_issues.txt`` run and report but do not
+fail CI. The tools that run each step, and their versions, are listed in Tools.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cores
+     - Wall time
+     - Processor time (user and system)
+     - Command
+   * - 8
+     - 14 min 14 s
+     - 87 min (5,012 s user, 202 s system)
+     - ``/usr/bin/time -v bash .ci/run``
+   * - 2
+     - 45 min 25 s
+     - 89 min (5,134 s user, 207 s system)
+     - ``taskset -c 0,1 /usr/bin/time -v bash .ci/run``
+
+Both were measured on a fresh clone with an empty ``HOME``, on the tree of release 1.0, before
+the hot-row cache. The 2-core run lacked only the cycle watchdog of the three update
+arithmetic testbenches. Both ended with 111 passed, 0 failed. The cache made every simulation
+of a build with cache lines slower, even with the cache disabled (see Implementation, Hot-row
+cache line state, for the time after the line state was reworked), and adds 15 top-level
+tests, a unit test, three proof tasks and four coverage runs. ``.ci/run`` now takes longer than
+the half hour it aims at. No complete run of ``.ci/run`` on this tree has been timed to its
+end. One run on 8 cores, started on a fresh clone with an empty ``HOME`` while synthesis and
+other simulations loaded the machine, finished lint and elaboration after 18 minutes, the tests and proofs after 68 minutes and coverage after 80 minutes. The
+coverage stage now runs three simulations at a time on 8 cores.
+
+On two cores every stage of ``.ci/run`` got one job, so the test stage ran its simulations one at
+a time and could end alone on one core while the other idled. The tests and the mutants now
+run two at a time there. The simulator options of the test stage were measured on one test,
+and none of them was taken (see Tools, Which tool runs each step). No run of ``.ci/run`` was timed after these changes.
+
+Coverage
+========
+
+``make coverage`` runs the 37 top-level runs listed in ``dv/coverage/runs.txt``, on the default
+and training builds. ``dv/coverage/select.py`` picked them from the coverage data of all 114
+runs on the default, reduced and training builds (``make coverage COV_ALL=1``), as a cheap set
+that hits every line, branch and cover point that all of them hit. The other runs add only
+run time, and the coverage figures of the measured results are the same for both.
+
+The coverage builds are compiled at -O1 (``COV_OPT`` of ``dv/coverage/run.sh``), where they were
+compiled at -O0 before. Three long coverage runs on the default build (``target2_c16``,
+``cache_counter_identity`` and ``cache_pin_window``), with the compile of that build, took these
+processor times (user and system):
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``COV_OPT``
+     - Compile and the rest
+     - The three runs
+     - Total
+   * - -O0
+     - 348 s
+     - 889 s
+     - 1,237 s
+   * - -O1
+     - 642 s
+     - 216 s
+     - 858 s
+   * - -O2
+     - 1,558 s
+     - 257 s
+     - 1,815 s
+
+Each total is from ``COV_OPT=-O1 COV_RUNS=list COV_JOBS=2 /usr/bin/time bash dv/coverage/run.sh``
+with the three runs in the list, and each run's time is from its simulator's closing line. The
+code that runs once at the start was compiled at -O0 in all three. The machine carried a load
+of 20 to 40 on 8 cores, so these times are higher than on an idle machine, and ``target2_c16``
+took 656 s at -O0 against the 303 s that ``runs.txt`` gives. At -O0 that run was stopped by the
+wall-clock limit, and its time was read from its own log after it ended.
+
+The coverage figures of this tree are given in the README under Measured results, from one
+run of ``.ci/run`` on 8 cores. In that run one coverage run, ``cache_train_shared_state``, failed on
+the old stale-fill check (see Formal proofs below) and has not been run again with the new one.
+
+Two test plan cover points are waived (``dv/coverage/cover_waivers.txt``): the cache's
+``c_hit_beside_memory_beat``, which the memory-first arbitration makes rare at the ports, and a
+cross of an out-of-range abort with port 2, which the coverage runs picked on the tree before
+the cache no longer reach. A new pick of the runs was not made.
+
+In ``make coverage`` a run stopped by the wall-clock limit leaves its simulator running,
+because ``dv/coverage/sim.sh`` starts the simulator as a child and the limit stops only the
+script. The simulator then runs to its end and writes its coverage data after the run was
+counted as failed.
+
+Mutants and planted bugs
+========================
+
+``make mutants`` applies each one-line RTL fault of ``dv/mutants/mutants.tsv`` to a copy of the
+tree, and the counts of this tree are given in the README under Measured results. The rows
+of m29 and m51 left the table because their lines are gone, and m55 and m56 were drawn in their
+place. The five cache and gather rows m52 to m56 were run on this tree, and the other rows on
+the tree before the cache's line-state rework and early miss, which changed no file of theirs.
+
+Two mutants (m22 and m25) are waived, because they change only the cycle in which a weighted
+chunk takes its slot and never a result or the order at a port. Two more (m02 and m20) are
+proved equivalent to the design in every ``make mutants`` run.
+
+The cache's four mutants are all in control logic, because the mutant script's classifier
+finds no data line in the cache.
+
+``make planted`` applies the deliberate test bugs of ``dv/mutants/planted.tsv`` to copies of the
+tree and runs each against ``bwd_same_row_late_response``. Both release a hazard entry at the
+last W beat of its row instead of at the write response, and the second also drops the two
+assertions that would catch it inside the update unit. The testbench's write memories make
+written data visible at the write response, or at a random cycle between the last W beat and
+it, so a read that overtakes the response reads the old row. The second bug was caught by the
+memory image comparison and by the write log, and with data made visible at W it was caught
+by the write log alone.
+
+Formal proofs
+=============
+
+The proofs, their sizes, depths and times are described in Formal proofs, and the Murphi
+models of the ordering and of the cache line states in Ordering models. ``make model`` runs the
+models outside CI.
+
+In the run of ``.ci/run`` behind the measured results, the cache's fill task failed, because its
+checker expected a stale fill's line to be invalid one cycle after the fill, where the cache
+now leaves it valid until its snoop's state change two cycles after the acknowledge. The
+checker now looks three cycles after the fill, and the fill and cover tasks then passed when
+run alone.
+
+Hot-row cache tests
+===================
+
+Several top-level cache checks are exact only on one-port builds, because the port that reads
+a row is not specified. On multi-port builds ``cache_pin_window`` checks only the lines that its
+first phase read, ``cache_no_alloc`` bounds the no-allocate job's hits, and the stale half of
+``cache_invalidate_start`` accepts the old or the new row. The cache unit testbench cannot see
+line state, so in random traffic a hit lost to a spurious miss passes unseen there.
+
+The testbench's row memories take a beat's data when the beat goes out, unless a test has them
+take it when the AR is accepted, which only ``cache_train_snoop_backward`` and
+``cache_train_snoop_forward`` do. With data taken at the beat, no fill can be older than a write
+snooped before its line was looked up, so the other tests cannot show a stale fill of a miss
+that went to the port before its lookup ended. On this tree ``cache_train_snoop_forward`` has a
+line written during the lookup of only 3 row reads on the training build and 4 on the reduced
+training build, and no top-level test can see whether a hit was waiting on the way that a miss
+needed.
+
+In the inference variant memory does not change while jobs run, so a line that a fault leaves
+valid or pinned shows only where a test counts hits or pin overflows exactly. ``cache_flash_clear``
+does so on every build, and the refill phase of ``cache_fast_memory`` and ``gls_cache`` only on
+one-port builds.
+
+On the hot workload (``cache_hot_zipf``) a job takes 1.3% more cycles with the cache enabled
+than disabled (15,320 against 15,116), against the specification's rule that it takes no
+more. Two arbitrations of the cache's read data path were tried. Alternating hit beats with
+memory beats cost 3.9%, because the reorder buffer delivers in order and waits for the misses'
+beats. Memory beats first, with a hit beat taking the path after 16 cycles of waiting, gave
+0.8% while a miss went to memory after its last line was looked up. A miss now goes to memory
+at its first line that is not valid, which saves at most one cycle on these two-line rows,
+and the run then took 84 more cycles with 282 fewer hit beats. No beat was held at the port
+in that run, so the change comes from the new timing of the misses' reads. The rest is the
+lookup pipeline's six cycles between a read's handshake and its AR.
+
+Backward rate
+=============
+
+``bwd_rate_sgd`` and ``bwd_rate_adagrad`` measure distinct-row updates on the default training
+build with reads and write responses of 400 cycles and bags of 64 indices. Each case's bound is
+the lowest of the row-port beats, the write-port beats, 256 reads in flight, 256 write IDs,
+128 write commands and 256 hazard entries, each over the memory round trips that it is held
+for, by Little's law. A hazard entry is held for two round trips under SGD (row read and
+write) and three under Adagrad, whose state read comes first. A case passes at 80% of its
+bound. Figures are updates per 10^6 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Optimizer
+     - Table
+     - D
+     - Pooling
+     - Bound
+     - Bound set by
+     - Measured
+     - Share of bound
+     - Limit reached
+   * - SGD
+     - FP32
+     - 64
+     - sum
+     - 245,210
+     - row port beats
+     - 248,484
+     - 101.3%
+     - the bound
+   * - SGD
+     - FP32
+     - 64
+     - weighted sum
+     - 245,210
+     - row port beats
+     - 248,484
+     - 101.3%
+     - the bound
+   * - SGD
+     - FP32
+     - 1,024
+     - sum
+     - 15,380
+     - row port beats
+     - 15,625
+     - 101.6%
+     - the bound
+   * - SGD
+     - FP32
+     - 1,024
+     - weighted sum
+     - 15,380
+     - row port beats
+     - 15,625
+     - 101.6%
+     - the bound
+   * - SGD
+     - BF16
+     - 64
+     - sum
+     - 320,000
+     - hazard entries
+     - 248,887
+     - 77.8%
+     - row path, 16 elements a cycle
+   * - SGD
+     - BF16
+     - 64
+     - weighted sum
+     - 320,000
+     - hazard entries
+     - 248,887
+     - 77.8%
+     - row path, 16 elements a cycle
+   * - SGD
+     - BF16
+     - 1,024
+     - sum
+     - 30,288
+     - row port beats
+     - 15,625
+     - 51.6%
+     - row path, 16 elements a cycle
+   * - SGD
+     - BF16
+     - 1,024
+     - weighted sum
+     - 30,288
+     - row port beats
+     - 15,625
+     - 51.6%
+     - row path, 16 elements a cycle
+   * - Adagrad
+     - FP32
+     - 64
+     - sum
+     - 160,000
+     - write commands
+     - 153,404
+     - 95.9%
+     - the bound
+   * - Adagrad
+     - FP32
+     - 64
+     - weighted sum
+     - 160,000
+     - write commands
+     - 62,474
+     - 39.0%
+     - sum of squares, 4 elements a cycle
+   * - Adagrad
+     - FP32
+     - 1,024
+     - sum
+     - 15,147
+     - row port beats
+     - 15,625
+     - 103.2%
+     - the bound
+   * - Adagrad
+     - FP32
+     - 1,024
+     - weighted sum
+     - 15,147
+     - row port beats
+     - 3,906
+     - 25.8%
+     - sum of squares, 4 elements a cycle
+   * - Adagrad
+     - BF16
+     - 64
+     - sum
+     - 160,000
+     - write commands
+     - 165,367
+     - 103.4%
+     - the bound
+   * - Adagrad
+     - BF16
+     - 64
+     - weighted sum
+     - 160,000
+     - write commands
+     - 62,480
+     - 39.1%
+     - sum of squares, 4 elements a cycle
+   * - Adagrad
+     - BF16
+     - 1,024
+     - sum
+     - 29,398
+     - row port beats
+     - 15,625
+     - 53.1%
+     - row path, 16 elements a cycle
+   * - Adagrad
+     - BF16
+     - 1,024
+     - weighted sum
+     - 29,398
+     - row port beats
+     - 3,906
+     - 13.3%
+     - sum of squares, 4 elements a cycle
+
+The "limit reached" column names the unit inside the block that sets the rate where the
+bound is not reached, as worked out from the update unit's widths and queue depths. A rate a
+few percent over a row-port bound comes from each bag's gradient read, which the bound counts
+and which falls outside the measured window. Why BF16 Adagrad at D = 64 passes its
+write-command bound by 3.4% has not been traced. The figures are from ``make test`` on the tree
+with the hot-row cache in the build and disabled, its reset state. Every written burst is then
+still snooped by the cache of each port before its write response is acted on.
+
+Backward throughput has no target, and 9 of the 16 cases of ``bwd_rate_sgd`` and
+``bwd_rate_adagrad`` stay below 80% of their bound (both tests are listed in
+``dv/tests/known_issues.txt``). Three units inside the block set these rates. The row path
+takes 16 elements a cycle, so a BF16 update of dimension D takes D/16 cycles. The write port
+keeps 128 commands in flight, two AXI IDs each, so Adagrad's two writes an update over a
+400-cycle response allow about 160,000 updates per 10^6 cycles. The ordered sum of squares
+adds four elements a cycle, so a weighted-sum Adagrad update takes D/4 cycles. Updates of one
+row run one after another, each a full memory round trip (two with Adagrad), because the
+written row is read again from memory. Of two attempts to widen these units, 128 row
+contexts and 128 claimed updates (from 64) were kept, and a sum of squares of eight elements
+a cycle was taken back, because it raised the weighted-sum rate at D = 64 only from 62,512
+to 79,252.
+
+``bwd_queue_fill`` fills the issue credits, the row items, the row contexts and the pending
+Adagrad updates to 128 and meets a claim, a read response and a stop while each is full. The
+state words and the state writes reach 128 and meet a claim and a read response there, but
+no stop. The state reads and the sum requests peak at 127 and 126, because they share the
+128 issue credits and the 256 hazard entries with the queues around them. The test is listed
+in ``dv/tests/known_issues.txt``.
+
+Deep-bag runs
+=============
+
+``make deep-bag`` runs one bag of 2^24 indices at C = 16 (2^20 chunks) through the merge unit
+testbench, and ``make deep-bag-top`` one bag of 2^24 indices at C = 4,096 through the smallest
+build with a fixed 100-cycle memory. Both must complete with exact results. They stay out of
+CI because their point is the length of the run (4.7 million cycles, about three processor
+minutes, for ``make deep-bag``).
+
