@@ -56,6 +56,7 @@ module tb_axi_mem #(
     int unsigned      beat;
     longint           due;
     longint           taken;
+    longint           written;
     logic [DataW-1:0] data [$];
   } burst_t;
 
@@ -186,15 +187,14 @@ module tb_axi_mem #(
         b.taken = now;
         b.data.delete();
 
-        // Note a line written while the read was looked up
+        // Keep the last write to a line of the read, judged at its first beat
+        b.written = -1;
         if (RowPort) begin
           for (int unsigned k = 0; k <= ar_len_i; k++) begin
             addr_t line;
             line = beat_addr(ar_addr_i, k) & ~addr_t'(LineBytes - 1);
-            if (line_written.exists(line) && line_written[line] + ar_len_i + 7 >= now) begin
-              written_in_lookup[Port]++;
-              break;
-            end
+            if (line_written.exists(line) && line_written[line] > b.written)
+              b.written = line_written[line];
           end
         end
 
@@ -224,6 +224,15 @@ module tb_axi_mem #(
               served_line.push_back(line);
               served_port.push_back(Port);
               served_cycle.push_back(now);
+
+              // Count a read with a line written inside its lookup. A miss leaves at its first
+              // line that is not valid, so its lookup ends between the AR and ARLEN cycles after
+              // it, and no later than its first beat. Only the part of the lookup's ARLEN + 7
+              // cycles before that latest end which also precedes the AR is sure to be inside it.
+              if (reads[i].beat == 0 && reads[i].written >= 0 &&
+                  reads[i].written + reads[i].len + 7 >= (now < reads[i].taken + reads[i].len ?
+                                                          now : reads[i].taken + reads[i].len))
+                written_in_lookup[Port]++;
             end
             reads[i].beat++;
             if (reads[i].beat > reads[i].len) reads.delete(i);

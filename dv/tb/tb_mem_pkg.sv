@@ -71,8 +71,8 @@ package tb_mem_pkg;
   longint line_written[addr_t];
   longint stale_beats[LogPorts];
 
-  // Row reads with a line that the write port changed in the ARLEN + 7 cycles before their AR,
-  // the time that a cache takes to look the read up
+  // Row reads with a line that the write port changed while a cache was sure to be looking the
+  // read up
   longint written_in_lookup[LogPorts];
 
   localparam int unsigned MaxErrors = 20;
