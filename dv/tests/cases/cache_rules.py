@@ -341,30 +341,31 @@ def train_snoop_forward(s):
     """FP32 rows of D = 992 (3,968 bytes) at a stride of 7,936 bytes, each 32 bytes past a line,
     so that 3,968 free bytes lie between two rows and share a line with the end of one and the
     start of the next. The job that reads the rows writes its pooled row of bag k (also 3,968
-    bytes) into the free bytes behind row k. Bag k reads rows k, k - 2, k - 4 and k - 6, so a
+    bytes) into the free bytes behind row k. Bag k reads rows k, k - 2, k - 4 and so on, so a
     row's first line is often invalid from the write behind the row before it while the write
-    behind the row itself is snooped during its lookup. Reads take their data at the AR. A
-    second job then reads the pooled rows as its table and must see them, which a fill kept
-    from before a write would hide."""
+    behind the row itself is snooped during its lookup. Two rounds of 16 bags read down to
+    k - 6 and two rounds of 48 bags down to k - 14, because a four-port build reads several
+    bags ahead of its writes and a one-port build does not. Reads take their data at the AR. After
+    each round a second job reads the pooled rows as its table and must see them, which a fill
+    kept from before a write would hide."""
     observe(s, looked=1)
     fast_writes(s)
     s.tready(100)
     s.check_ids()
-    s.setup_ring(0, desc_size=8, cpl_size=8)
+    s.setup_ring(0, desc_size=16, cpl_size=16)
     start_cache(s)
-    rows = 16
     dim = 992
     size = 4 * dim
     stride = 2 * size
 
     # Each round on its own pages, since the testbench allows no write into a finished job's rows
-    for k in range(2):
+    for k, (rows, back) in enumerate([(16, 4), (48, 8), (48, 8), (16, 4)]):
         base = s.alloc.alloc((rows + 1) * stride + PAGE, PAGE) + 32
         table = SharedTable(s, rows=rows, dim=dim, stride=stride, base=base)
         pooled = SharedTable(s, rows=rows, dim=dim, stride=stride, base=base + size)
         bags = []
         for b in range(rows):
-            bag = [b - 2 * d for d in range(4) if b - 2 * d >= 0]
+            bag = [b - 2 * d for d in range(back) if b - 2 * d >= 0]
             bags.append([int(i) for i in s.rng.permutation(bag)])
         writer = table.job(s, bags, log2_chunk=4, out_base=pooled.base, out_stride=stride)
         s.submit(0, [writer])
