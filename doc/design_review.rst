@@ -29,7 +29,7 @@ Curassow-SLS interface specification.
      - Reducer slots were held across the index latency and the row latency. At 400 cycles with FP16 rows of dimension 64 and C = 16, 64 slots carry at most 1.28 rows a cycle (64% of beat slots), and at dimension 1,024 target 2 is missed by about 56,000 cycles.
      - high
      - Index fetch starts at admission into a shared index buffer, and a chunk takes its slot group only when its first index block is present.
-     - target1_c256, target_beat_slots (C = 16, a known issue), target_long_bag, target2_c16
+     - target1_c256, target_beat_slots (C = 16), target_long_bag, target2_c16
    * - 3
      - The in-order reorder buffer output stalls when a port's reducers get unequal shares of its rows. With two chunks active on one reducer of a port and one on the other, FP16 delivery falls to 75%.
      - high
@@ -168,12 +168,12 @@ and the module contracts only.
      - The rate chain has a fixed latency and no stall, but its results need a state write and a row read, and the write port can stall for hundreds of cycles, so results were lost.
      - high
      - The chain starts an operation only with a credit in both the state write queue and the row read queue, so every result has a place.
-     - bwd_same_row, bwd_random (Adagrad under write backpressure), update unit test
+     - bwd_same_row, bwd_random (Adagrad under write backpressure), update unit test (dv/unit/update)
    * - 3
      - Gradient loads issued at claim leave in claim order. At D = 1,024 (four gradient slots) a bag whose position is parked behind a later bag's position waits for a slot that only the blocked bags can free.
      - medium
      - Gradient loads are issued in batch order, and a position enters the table only once its bag's gradient is loaded.
-     - bwd_parked_full, bwd_random, update unit test
+     - bwd_parked_full, bwd_random, update unit test (dv/unit/update)
    * - 4
      - A job counted only write responses before completing, so a gradient read could return during the next job, and a slot held by an aborted bag leaked.
      - medium
@@ -393,4 +393,4 @@ results of every build unchanged.
      - The reduced inference build has 105,569 flops and 519,375 cells for one port, two reducers and eight lanes, so arrays over 4,096 bits were suspected of sitting in flops outside the RAM wrappers.
      - medium
      - Every build's arrays were listed after elaboration. Only the batch positions of the 256 hazard entries in the training builds (two arrays of 8,192 bits) were over 4,096 bits and RAM-shaped, and they are now in RAM, one copy per error source. The reduced inference build has no array over 4,096 bits outside the wrappers, so its flops are pipelines and arrays below the limit. The four-word drain and merge output buffers pass 4,096 bits at 32 lanes and stay in flops, with the reason at each, and the descriptor table of the register unit reaches 8,192 bits at eight jobs.
-     - update unit test, bwd_read_error, bwd_write_error, bwd_compare_builds, make lint, make elab
+     - update unit test (dv/unit/update), bwd_read_error, bwd_write_error, bwd_compare_builds, make lint, make elab
