@@ -107,14 +107,18 @@ Mutants and planted bugs
 ========================
 
 ``make mutants`` applies each one-line RTL fault of ``dv/mutants/mutants.tsv`` to a copy of the
-tree, and the counts of this tree are given in the README under Measured results. The rows
-of m29 and m51 left the table because their lines are gone, and m55 and m56 were drawn in their
-place. The five cache and gather rows m52 to m56 were run on this tree, and the other rows on
-the tree before the cache's line-state rework and early miss, which changed no file of theirs.
+tree, and the counts are given in the README under Measured results. All 50 rows were run on this
+tree with ``make mutants MUTANT_JOBS=2``, which took 14 min 51 s and 1,422 s of processor time on
+a machine loaded by other work. The rows of m29 and m51 left the table because their lines are
+gone, and m55 and m56 were drawn in their place. Rows whose text moved within its file carry its
+present line, which ``dv/mutants/apply.py`` uses to pick the nearest copy of a repeated line.
 
-Two mutants (m22 and m25) are waived, because they change only the cycle in which a weighted
-chunk takes its slot and never a result or the order at a port. Two more (m02 and m20) are
-proved equivalent to the design in every ``make mutants`` run.
+Mutant m22 is waived, because it changes only the cycle in which a weighted chunk takes its slot
+and never a result or the order at a port. Delivery still waits for the weight count. The waiver
+rests on reading the code, not on a proof. Mutant m25, waived before for the same reason, is now
+run against ``weight_read_error``, where the index unit's check of its registered ready report
+fails on it. No other test reaches that state. Two more (m02 and m20) are proved equivalent to
+the design in every ``make mutants`` run.
 
 The cache's four mutants are all in control logic, because the mutant script's classifier
 finds no data line in the cache.
@@ -154,10 +158,18 @@ The testbench's row memories take a beat's data when the beat goes out, unless a
 take it when the AR is accepted, which only ``cache_train_snoop_backward`` and
 ``cache_train_snoop_forward`` do. With data taken at the beat, no fill can be older than a write
 snooped before its line was looked up, so the other tests cannot show a stale fill of a miss
-that went to the port before its lookup ended. On this tree ``cache_train_snoop_forward`` has a
-line written during the lookup of only 3 row reads on the training build and 4 on the reduced
-training build, and no top-level test can see whether a hit was waiting on the way that a miss
-needed.
+that went to the port before its lookup ended.
+
+``cache_train_snoop_forward`` counts a row read whose line was written during its lookup. A miss
+sends its AR at its first line that is not valid and looks up its later lines behind the AR, so
+the lookup ends no later than ARLEN cycles after the AR or the first accepted beat, whichever
+comes first. The test counts a write from that latest end less ARLEN + 7 cycles up to the AR.
+A write after the AR is not counted, because nothing at the ports shows that the lookup was still
+running. The test reads each pooled row back six and then fourteen bags later, and it reaches
+1 such read on the training build and 3 on the reduced training build (seed 325, ``make test``),
+against its requirement of at least one. With seeds 1 and 2 it reached 5 and 7 on the training
+build and 2 and 2 on the reduced training build. No top-level test can see whether a hit was
+waiting on the way that a miss needed.
 
 In the inference variant memory does not change while jobs run, so a line that a fault leaves
 valid or pinned shows only where a test counts hits or pin overflows exactly. ``cache_flash_clear``

@@ -161,7 +161,7 @@ synthesis, layout and sign-off figures, with the trees they were taken on, are i
 | Latches, loops, undriven and multiply driven nets, 15 builds | none unintended | pass, 15 builds | `make elab` |
 | Unit and top-level tests | pass, apart from the listed known issues | 122 passed, 0 failed, and the 4 listed known issues `cache_hot_zipf`, `bwd_rate_sgd`, `bwd_queue_fill` and `bwd_rate_adagrad` failed | `make test` |
 | Formal proofs, bounded | pass, with each depth stated | 18 of 19 tasks passed at depths of 9 to 20 cycles, and the cache's fill task failed on its old checker | `make formal` |
-| Mutants of `dv/mutants/mutants.tsv` | no survivor, at most two waived | 46 killed, 2 proved equivalent, 2 waived, 0 survived, of 50 rows | `make mutants` |
+| Mutants of `dv/mutants/mutants.tsv` | no survivor, at most two waived | 47 killed, 2 proved equivalent, 1 waived, 0 survived, of 50 rows | `make mutants` |
 | Synthesis at 575 MHz, the four builds of the synthesis table in `doc/implementation.rst` | the stated clock met | default inference with the cache met with 12 ps to spare, the other three builds not run with the cache (earlier figures met) | `make synth` |
 | Layout at 575 MHz unit by unit, both corners, routed netlists equal to their RTL | every net routed, no router DRC violation, no negative slack | not passed: the index unit keeps router DRC violations at its RAM macros and misses setup at `ready_valid_o`, the training index unit misses setup there, and the whole builds are not laid out | `make pnr` |
 | Gate-level run from X of the synthesized reduced builds | one top-level test passes, every control output known after reset | pass, no X on any control output after reset, with the model at version 1.1 | `make signoff-gls` |
@@ -178,7 +178,6 @@ These tests are listed in `dv/tests/known_issues.txt`, so they run and report bu
 - `bwd_rate_adagrad` stays below 80% of its bound in five of eight cases, because a weighted-sum update takes D/4 cycles in the sum of squares and a BF16 update takes D/16 cycles in the row path.
 - `bwd_queue_fill` meets no stop while the state words and state writes are full, and the state reads and sum requests peak at 127 and 126 of 128, because they share the issue credits and hazard entries with the queues around them.
 - `cache_hot_zipf` takes 1.3% more cycles with the cache enabled than disabled (15,320 against 15,116), against the specification's rule, because of the lookup pipeline's six cycles between a read's handshake and its AR.
-- `cache_train_snoop_forward` misses its reach on the default training build, because a miss now goes to memory at its first line that is not valid, and the earlier AR moved the test's writes out of the window that stands in for a lookup.
 
 These are limits of the design and of its checks:
 
@@ -193,7 +192,7 @@ These are limits of the design and of its checks:
 - The Murphi model of the line states has one set of two ways and leaves out the pseudo-LRU order, the counters, the enable, reset and overlapping writes, to keep its run within five minutes (`doc/models.rst`).
 - The formal proofs are bounded at 9 to 20 cycles, because unbounded proofs of the merge unit and the hazard table did not converge within minutes.
 - The cache's four mutants are all in control logic, because the mutant script's classifier finds no data line in the cache.
-- Mutants m22 and m25 are waived, because they change only the cycle in which a weighted chunk takes its slot, never a result or the order at a port.
+- Mutant m22 is waived, because it changes only the cycle in which a weighted chunk takes its slot, never a result or the order at a port, which rests on reading the code.
 - Two cover points are waived, because the memory-first arbitration makes `c_hit_beside_memory_beat` rare and the runs picked before the cache no longer reach an out-of-range abort on port 2.
 - A coverage run stopped by the wall-clock limit leaves its simulator running, because `dv/coverage/sim.sh` starts it as a child and the limit stops only the script.
 - `.ci/run` takes longer than the half hour it aims at, because the cache slows every simulation of a build with cache lines, even with the cache disabled.
