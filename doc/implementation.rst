@@ -43,25 +43,30 @@ where that estimate meets the clock.
      - met with 43 ps to spare
      - ``make synth SYNTH_TOP=cur_build_train_reduced``
 
-The default inference build's latest path now runs from the weight copy of an unpack unit into
-its weight multiplier (``g_reducer[3].u_unpack``). Two RTL changes came before this figure. The FP
-adder takes its far-path normalizing shift from a compare of the two aligned operands instead
-of the top bit of their difference, and the near-path exponent from one subtraction of the
-leading zero count, so the count and the carry chain no longer feed the exponent register in
-series. This cured a miss of 12 ps in the reduced build's unpack unit, and two million random
-operand pairs, weighted to subnormal, infinite and near-cancelling cases, gave the same sums
-from the old and the new adder. The gather unit adds the table base to the row product in
-32-bit halves over three stages, with the carry last, where it made one 64-bit add before and
-missed the clock by 5 ps in the default build. The stage count, and so the latency, is the same.
+In the default inference build's run, the latest path ran from the weight copy of an unpack
+unit into its weight multiplier (``g_reducer[3].u_unpack``). The default training build and the
+reduced builds have not been synthesized with the cache, because their runs would not have
+ended in the time left. No synthesis warning is reported.
 
-Synthesis results vary from run to run. On the tree with the cache and the old gather stage,
-the default inference build missed by 132 ps in the splitter's grant logic
-(``u_split.u_grant.g2_log2_group_q`` to ``quarter_base_q``), a free-slot search followed by a chain
-of least-work compares, and that path is not among the latest after the gather change, although
-the splitter did not change. The default training build and the reduced builds have not been
-synthesized with the cache, because their runs would not have ended in the time left. The
-update unit still adds the table base to its row product in one 64-bit add (``row_addr_q``),
-the pattern that the gather unit missed with. No synthesis warning is reported.
+The FP adder takes its far-path normalizing shift from a compare of the two aligned operands
+instead of the top bit of their difference, and the near-path exponent from one subtraction of
+the leading zero count. The count and the carry chain therefore do not feed the exponent
+register in series. The plain form missed the clock by 12 ps in the reduced build's unpack
+unit. Two million random operand pairs, weighted to subnormal, infinite and near-cancelling
+cases, gave the same sums from both forms.
+
+The gather unit and the update unit's control between its parts (``row_addr_q`` in
+``cur_update_glue``) add the table base to the row product in 32-bit halves over three stages,
+with the carry into the high half last, so that no stage holds more than one 32-bit add. A
+single 64-bit add missed the clock by 5 ps in the gather unit of the default build. The split
+needs no extra stage in either unit, and the latency is unchanged.
+
+The splitter chooses the reducer of a chunk in two cycles (``cur_split_grant``). The first
+registers each reducer's free slot group and the work compare of every pair of reducers. The
+second picks the least work in a balanced tree of those compares, and the lower reducer wins a
+tie. Each reducer's slot tables are written at that reducer's own free group, so the choice
+only selects which reducer writes. A free-group search followed by a chain of least-work
+compares in one cycle missed the clock by 132 ps in the default inference build.
 
 Hot-row cache line state
 ========================
@@ -78,8 +83,7 @@ way of every queued hit in a ring of 64 entries in hit order, and a way is busy 
 entry names it. The hit queue's credits hold at most 64 hits at once, so 64 compares with the
 looked-up set cost far less than a counter and its adder on each of 1,024 lines. Releases come
 in hit order, so each one retires the oldest entry (``a_release_counted``). The lookup sees an
-entry from the cycle after its hit's commit, as it saw the count, and adds the last commit
-itself.
+entry from the cycle after its hit's commit and adds the hit of the last commit itself.
 
 .. list-table::
    :header-rows: 1
@@ -103,7 +107,8 @@ itself.
 
 No array of the line state is over 4,096 bits, so none goes behind the RAM wrappers.
 
-The table gives the cache before and after this change. Cells and registers come from the
+The table compares this line state with the one it replaced, which worked out every line in
+each cycle and kept a count of queued hits on each line. Cells and registers come from the
 summary line of the synthesis log (``build/pnr/cur_unit_<unit>/synth/synth.log``). The test
 ``sum_random_a`` runs the default build with the cache disabled. Its simulation image was compiled
 by an earlier run, so the times hold the simulation and the reference model. Its times were
@@ -161,11 +166,11 @@ variables.
   make pnr-unit PNR_UNIT=rob            # one unit: synthesis, layout and equivalence
   make pnr-report                       # the table of every unit of PNR_BUILD, from the last runs
 
-Every unit takes the configuration struct as a parameter, and most also take their interface
-types, so each unit is synthesized from a small wrapper in ``syn/units/`` that sets them as the
-build does. ``cur_unit_<unit>.sv`` holds a unit of the reduced build (``CfgReduced``) and
-``cur_unit_train_<unit>.sv`` one of the reduced training build (``CfgTrainingReduced``). The
-wrappers add no logic.
+Most units take the configuration struct as a parameter, and many also take their interface
+types or depths. Each unit is therefore synthesized from a small wrapper in ``syn/units/`` that
+sets them as the build does. ``cur_unit_<unit>.sv`` holds a unit of the reduced build
+(``CfgReduced``) and ``cur_unit_train_<unit>.sv`` one of the reduced training build
+(``CfgTrainingReduced``). The wrappers add no logic.
 
 .. list-table::
    :header-rows: 1
@@ -356,14 +361,17 @@ Every unit is laid out with these settings of ``syn/pnr/config.mk``:
    * - ``DIE_AREA``, ``CORE_AREA``
      - 170 x 170 um die for the units whose pins outgrow their cells
      - a unit alone carries the whole job table on its ports, about 4,400 pins, which need about 160 um of each edge at two tracks a pin
+   * - ``DIE_AREA``, ``CORE_AREA``
+     - 220 x 220 um die for the update unit's control between its parts
+     - its 5,850 pins need about 210 um of each edge
    * - ``CORE_UTILIZATION``
-     - 50, and 20 for the index unit
-     - room for the index unit's 97 register files with their halos
+     - 50, and 20 for both index units
+     - room for the index units' register files (97 in the inference unit) with their halos
 
-The units on a fixed die are ``glue``, ``regs``, ``split``, ``gather``, ``reduce``, ``post``,
-``out_stream``, ``train_regs``, ``train_out_axi`` and the update unit's front end, read and write
-control. Inside the build the job table is an internal bus, so these dies are larger than the
-units need.
+The units on the 170 um die are ``glue``, ``regs``, ``split``, ``gather``, ``reduce``, ``post``,
+``out_stream``, ``train_regs``, ``train_out_axi``, ``train_core_merge`` and the update unit's
+front end, gradient loader, read and write control and row path control. Inside the build the
+job table is an internal bus, so these dies are larger than the units need.
 
 Results
 -------
@@ -703,8 +711,9 @@ each, and layout adds buffers and the clock tree. The row arbiters of a
 build with one port have a single input each and are only wiring, so the ``glue`` unit holds
 little more than the reset synchronizer's two flops.
 
-These units did not pass, and their best figures are given instead. A flow stops before its
-final reports where the router leaves shorts, so the timing of these units is that after global
+The attempts below did not pass. Apart from the two index units, each of these units passed
+later with the blockage over the pin columns (see Floorplan). A flow stops before its final
+reports where the router leaves shorts, and the timing of such an attempt is that after global
 routing, from the flow's logs.
 
 .. list-table::
@@ -763,9 +772,11 @@ routing, from the flow's logs.
      - 0, and no unrouted net, among its 101 macros
      - WC setup -127.2 in the final report (TNS -887.9, 9 endpoints on paths from or to ports, the worst at the output ``ready_valid_o``, while every path between registers met with 14.2 ps to spare), hold +58.3, BC setup +567.8, BC hold +1.6; its routed netlist was proved equal to its RTL in 105 s; not laid out again, since the miss is the output path that the inference ``idx`` also misses
 
-The index unit misses setup by 17.6 ps after global routing, at its output ``ready_valid_o``,
-whose path the unit's output budget of 20% makes longer than inside the build. That path has
-not been shortened in the RTL.
+The index unit missed setup by 17.6 ps after global routing, at its output ``ready_valid_o``,
+whose path the unit's output budget of 20% makes longer than inside the build. The chunk-ready
+report is therefore driven from a register (``cur_idx_chunks``), loaded from the head that the
+fetch order will have next, so that no lookup of the waiting table lies on its way to the
+output. Both index units in the table were laid out before this register was added.
 
 Every unit of the reduced training build has now been laid out at least once. The synthesis
 estimates of three units that passed missed the clock under the 5% derate, and their layouts
@@ -782,9 +793,11 @@ their first attempt, where they had kept 130, 334, 1,533, 670, 405 and 590 viola
 macros' pin edges before. The router's own check lists, apart from its count, 2 to 15 places in
 each of these units where an M5 strap of the power grid lies in the blockage. A
 blockage draws no metal, and the flow removes it before the final layout, so these are no
-faults. The write port's wrapper now brings out the port's snoop handshake. With the snoop
-acknowledge left open, synthesis had removed the payload register file, and the equivalence
-checker found the RTL's register file with no partner in the netlist.
+faults.
+
+The write port's wrapper brings out the port's snoop handshake. With the snoop acknowledge left
+open, synthesis removes the payload register file, and the equivalence check then finds the
+RTL's register file with no partner in the netlist.
 
 A run leaves its files in ``build/pnr/cur_unit_<unit>/`` and its proof in
 ``build/signoff/cur_unit_<unit>/routed/``, outside the repository. No pictures of the layout are
@@ -920,9 +933,10 @@ A build with a cache adds four cycles to the idle latency even while the cache i
 (``target_idle_latency`` reads 32 cycles, against 28 in release 1.0 and the limit of 40), because
 every read and beat passes the cache's registers.
 
-The cache holds RREADY low for a beat whose read is still being looked up, taking the beat's ID
-straight from the port through a 256-way select of flops. That path from the port's RID to its
-RREADY has not been synthesized.
+A miss goes to memory at its first line that is not valid, while the lookup of its later lines
+goes on. The cache holds RREADY low for a beat of such a read until its lookup ends, taking the
+beat's ID straight from the port through a 256-way select of flops. That path from the port's
+RID to its RREADY has not been synthesized.
 
 The cache's snoop acknowledges a written burst in the cycle its last line is issued, two cycles
 before that line's state changes. This is safe because a read accepted after the acknowledge
