@@ -181,10 +181,10 @@ These tests are listed in `dv/tests/known_issues.txt`, so they run and report bu
 
 These are limits of the design and of its checks:
 
-- `make pnr` does not pass, because the index unit keeps router DRC violations at its RAM macros and its output `ready_valid_o` misses setup in both variants.
+- `make pnr` does not pass, because neither index unit has passed a layout, and neither has been laid out since its output `ready_valid_o` was registered.
 - The whole reduced builds have not been laid out, and unit figures predict no whole-build layout, because each unit alone is timed with port budgets on every port.
 - The synthesized whole builds have not been proved equal to the RTL, because the equivalence checker gave no answer on them.
-- Only the default inference build has been synthesized with the cache, because the other runs would not have ended in the time left, and the splitter's grant path that once missed by 132 ps may miss again.
+- Only the default inference build has been synthesized with the cache, because the other runs would not have ended in the time left.
 - A build with a cache adds four cycles to the idle latency (32 against 28 cycles), even with the cache disabled, because every read and beat passes the cache's registers.
 - The cache's path from RID to RREADY, through a 256-way select of flops, has not been synthesized.
 - The snoop acknowledge is combinational through each cache into the write port's join, and the default training build with the join has not been synthesized.
