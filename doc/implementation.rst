@@ -58,8 +58,8 @@ cases, gave the same sums from both forms.
 The gather unit and the update unit's control between its parts (``row_addr_q`` in
 ``cur_update_glue``) add the table base to the row product in 32-bit halves over three stages,
 with the carry into the high half last, so that no stage holds more than one 32-bit add. A
-single 64-bit add missed the clock by 5 ps in the gather unit of the default build. The split
-needs no extra stage in either unit, and the latency is unchanged.
+single 64-bit add missed the clock by 5 ps in the gather unit of the default build. The halves
+need no extra stage in either unit, and the latency is unchanged.
 
 The splitter chooses the reducer of a chunk in two cycles (``cur_split_grant``). The first
 registers each reducer's free slot group and the work compare of every pair of reducers. The
