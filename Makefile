@@ -114,7 +114,7 @@ synth:
 # The training build shares the inference build's netlists of the units that do not read the
 # training flag of the configuration.
 PNR_UNITS_reduced       := glue regs idx split gather rob cache unpack reduce merge post out_stream
-PNR_UNITS_train_reduced := glue split gather rob unpack reduce merge post train_regs train_idx \
+PNR_UNITS_train_reduced := glue split gather rob cache unpack reduce merge post train_regs train_idx \
                            train_out_axi train_update_front train_update_adagrad train_update_grad \
                            train_update_sum train_update_row_ctl train_update_lanes \
                            train_update_read train_update_write train_update_hazard train_update_rows \
