@@ -122,6 +122,19 @@ def slverr_row_ports(s):
     s.read(ring_reg(0, ERR_POS), 0)
 
 
+def oob_abort_ports(s):
+    """Every chunk of bag 0 holds an out-of-range index, and its eight chunks spread over all ports."""
+    busy_memory(s)
+    rows = 300
+    bags = [[rows + 1] * 128] + random_bags(s.rng, 10, 1, 30, rows)
+    job = s.job(bags=bags, dim=64, rows=rows, log2_chunk=4, bounds_abort=True)
+    res = run_jobs_checked(s, [job, s.job(bags=random_bags(s.rng, 4, 1, 10, 50), dim=8, rows=50)])
+    assert res[0].status == m.ST_OUT_OF_RANGE and len(res[0].bags) == 0
+    s.read(ring_reg(0, ERR_STATUS), (0 << 16) | m.ST_OUT_OF_RANGE)
+    s.read(ring_reg(0, ERR_BAG), 0)
+    s.read(ring_reg(0, ERR_POS), 0)
+
+
 def reset_stream_valid(s):
     """Reset while the output holds a valid beat that the stream does not take."""
     s.memory_timing(100, 200, 0, 0, 0)
@@ -280,6 +293,8 @@ TESTS = [
          doc="SLVERR on a row read aborts at its bag"),
     dict(name="slverr_row_ports", builds=["default"], seed=71, build=slverr_row_ports,
          doc="SLVERR on one row read by every chunk of bag 0, on all four row ports"),
+    dict(name="oob_abort_ports", builds=["default"], seed=75, build=oob_abort_ports,
+         doc="out-of-range index under the abort policy in every chunk of bag 0, on all four row ports"),
     dict(name="reset_stream_valid", builds=BOTH, seed=72, build=reset_stream_valid,
          doc="reset while the output stream holds a valid beat, then a new job"),
     dict(name="offset_error_far", builds=["default"], seed=8, build=offset_error,
