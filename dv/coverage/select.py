@@ -10,7 +10,7 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from summary import Excluder, load_exclusions, parse, span_lines  # noqa: E402
+from summary import Excluder, cover_name, load_exclusions, parse, span_lines  # noqa: E402
 
 COVER_FILES = {"dv/coverage/cover.sv", "dv/coverage/cover_train.sv",
                "dv/coverage/cover_cache.sv", "dv/coverage/cover_cache_internal.sv"}
@@ -26,7 +26,7 @@ def run_points(path, excluder):
         kind = p.get("t", "")
         keys = []
         if kind in ("user", "covergroup") and file in COVER_FILES:
-            keys.append(("cover", re.sub(r"^.*?u_cover\.", "", p.get("h", "?"))))
+            keys.append(("cover", cover_name(p)))
         elif file.startswith("rtl/") and kind in ("line", "branch"):
             line = int(p["l"])
             if excluder.match(file, line):

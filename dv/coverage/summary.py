@@ -140,6 +140,13 @@ def span_lines(span):
     return numbers
 
 
+def cover_name(point):
+    """Test plan cover point name without its instance path, so that every port's copy counts as one."""
+    name = re.sub(r"^.*?u_cover\.", "", point.get("h", "?"))
+    name = re.sub(r"^.*?u_cover_cache\.", "cache.", name)
+    return re.sub(r"__BRA__(\w+?)__KET____DOT__", r"[\1].", name)
+
+
 def unit_of(path):
     parts = path.split("/")
     return parts[1] if len(parts) > 2 else "top"
@@ -180,10 +187,7 @@ def main():
         kind = p.get("t", "")
         if kind in ("user", "covergroup") and path in cover_files:
             cover_counts[path] += 1
-            name = p.get("h", "?")
-            name = re.sub(r"^.*?u_cover\.", "", name)
-            name = re.sub(r"^.*?u_cover_cache\.", "cache.", name)
-            name = re.sub(r"__BRA__(\w+?)__KET____DOT__", r"[\1].", name)
+            name = cover_name(p)
             covers[name] = covers.get(name, 0) + p["count"]
             continue
         if not path.startswith("rtl/") or kind not in ("line", "branch"):
