@@ -51,11 +51,12 @@ and none of them was taken (see Tools, Which tool runs each step). No run of ``.
 Coverage
 ========
 
-``make coverage`` runs the 37 top-level runs listed in ``dv/coverage/runs.txt``, on the default
-and training builds. ``dv/coverage/select.py`` picked them from the coverage data of all 114
-runs on the default, reduced and training builds (``make coverage COV_ALL=1``), as a cheap set
-that hits every line, branch and cover point that all of them hit. The other runs add only
-run time, and the coverage figures of the measured results are the same for both.
+``make coverage`` runs the 44 top-level runs listed in ``dv/coverage/runs.txt``, on the default
+and training builds. ``dv/coverage/select.py`` picked them from the coverage data of all 149 runs
+on the default, reduced and training builds (``make coverage COV_ALL=1``, and ``oob_abort_ports``
+run alone on the same coverage build), as a cheap set that hits all 7,096 lines, branches and
+cover points that those runs hit. The 44 runs took 920 of the 2,723 s of simulation processor
+time of the full run. The header of ``runs.txt`` names the command that wrote it.
 
 The coverage builds are compiled at -O1 (``COV_OPT`` of ``dv/coverage/run.sh``), where they were
 compiled at -O0 before. Three long coverage runs on the default build (``target2_c16``,
@@ -89,14 +90,42 @@ of 20 to 40 on 8 cores, so these times are higher than on an idle machine, and `
 took 656 s at -O0 against the 303 s that ``runs.txt`` gives. At -O0 that run was stopped by the
 wall-clock limit, and its time was read from its own log after it ended.
 
-The coverage figures of this tree are given in the README under Measured results, from one
-run of ``.ci/run`` on 8 cores. In that run one coverage run, ``cache_train_shared_state``, failed on
-the old stale-fill check (see Formal proofs below) and has not been run again with the new one.
+The full run (``make coverage COV_ALL=1``) took 2,937 s on 8 cores shared with other work, and
+none of its 148 runs failed. ``cache_train_shared_state`` passed under the coverage simulator on the
+present stale-fill check, but ``select.py`` did not pick it, because other runs hit all its points.
+No run of the full set reached an out-of-range abort on port 2, so ``oob_abort_ports`` puts an
+out-of-range index in every chunk of its first bag under the abort policy and reaches that cross on
+all four ports. No cover point is waived (``dv/coverage/cover_waivers.txt`` is empty), and the
+summary fails on a waiver of a point that is hit or that the coverage data does not hold.
 
-Two test plan cover points are waived (``dv/coverage/cover_waivers.txt``): the cache's
-``c_hit_beside_memory_beat``, which the memory-first arbitration makes rare at the ports, and a
-cross of an out-of-range abort with port 2, which the coverage runs picked on the tree before
-the cache no longer reach. A new pick of the runs was not made.
+With the new list ``make coverage`` gave these figures, in 782 s on 8 cores shared with other
+work:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Lines
+     - Branches
+     - Cover points
+   * - Merged, 44 runs
+     - 99.4% (5,021 of 5,052)
+     - 98.6% (1,890 of 1,916)
+     - 185 of 185
+   * - Inference, 31 runs
+     - 98.9%
+     - 97.2%
+     - 153 of 160
+   * - Training, 13 runs
+     - 96.9%
+     - 95.5%
+     - 50 of 66
+
+One file stays below 90% of its branches: ``rtl/post/cur_post.sv`` at 88.8% (71 of 80) in both
+runs. In ``fmt_special_values`` the canonical NaN of its format conversion was produced 7,527
+times while the ``if`` arm around it counts none, and the other early returns of ``to_fp16`` and
+``to_bf16`` show the same, which looks like a miscount of the coverage simulator. No exclusion was
+added for it, and it was not looked into further.
 
 In ``make coverage`` a run stopped by the wall-clock limit leaves its simulator running,
 because ``dv/coverage/sim.sh`` starts the simulator as a child and the limit stops only the

@@ -156,7 +156,7 @@ synthesis, layout and sign-off figures, with the trees they were taken on, are i
 | Pin window over three quarters of the cache under a uniform stream | no memory read of a window line after its row is filled | none of 2,100 (default) and 192 (reduced build) pinned lines read again | `cache_pin_window` |
 | One bag of 2^24 indices at C = 16 (2^20 chunks) through the merge unit | completes, exact | 4,719,089 cycles | `make deep-bag` |
 | One bag of 2^24 indices at C = 4,096 through the smallest build, fixed 100-cycle memory | completes, exact | 55,575,078 cycles (66 minutes of simulation) | `make deep-bag-top` |
-| Line and branch coverage of the RTL, the runs of `dv/coverage/runs.txt` on the default and training builds | 90% each, every exclusion with a reason, and the test plan's cover points | 99.3% of lines, 98.5% of branches, 183 of 185 cover points, the other two waived with their reasons in `dv/coverage/cover_waivers.txt` | `make coverage` |
+| Line and branch coverage of the RTL, the 44 runs of `dv/coverage/runs.txt` on the default and training builds | 90% each, every exclusion with a reason, and the test plan's cover points | 99.4% of lines, 98.6% of branches, 185 of 185 cover points, none waived | `make coverage` |
 | Lint, Verilator `-Wall` and slang, 15 builds | pass, every waiver with a reason | pass, 30 runs | `make lint` |
 | Latches, loops, undriven and multiply driven nets, 15 builds | none unintended | pass, 15 builds | `make elab` |
 | Unit and top-level tests | pass, apart from the listed known issues | 122 passed, 0 failed, and the 4 listed known issues `cache_hot_zipf`, `bwd_rate_sgd`, `bwd_queue_fill` and `bwd_rate_adagrad` failed | `make test` |
@@ -193,7 +193,6 @@ These are limits of the design and of its checks:
 - The formal proofs are bounded at 9 to 20 cycles, because unbounded proofs of the merge unit and the hazard table did not converge within minutes.
 - The cache's four mutants are all in control logic, because the mutant script's classifier finds no data line in the cache.
 - Mutant m22 is waived, because it changes only the cycle in which a weighted chunk takes its slot, never a result or the order at a port, which rests on reading the code.
-- Two cover points are waived, because the memory-first arbitration makes `c_hit_beside_memory_beat` rare and the runs picked before the cache no longer reach an out-of-range abort on port 2.
 - A coverage run stopped by the wall-clock limit leaves its simulator running, because `dv/coverage/sim.sh` starts it as a child and the limit stops only the script.
 - `.ci/run` takes longer than the half hour it aims at, because the cache slows every simulation of a build with cache lines, even with the cache disabled.
 - Several top-level cache checks are exact only on one-port builds, because the port that reads a row is not specified.
