@@ -161,9 +161,9 @@ module cur_update_glue #(
 
   // Compute row and state addresses. The row multiply takes 16x8 partial products, then 16x16
   // products, then the cross terms beside the table base added to the outer products. The stride
-  // and the base are taken from the job table a cycle ahead, to keep the table select out of the
-  // adds. The low half's carries reach the high half a stage later, so no stage of the row
-  // address holds more than one 32-bit add.
+  // and both bases are taken from the job table a cycle ahead, to keep the table select out of
+  // the adds. The cross terms and the low sum are added in 16-bit halves whose carries go in a
+  // stage later, because a 32-bit add after a register missed the clock there.
   logic   [      31:0]                 stride_q;
   logic   [Stages-1:0]                 pipe_valid_q;
   logic   [Stages-1:0][HazW-1:0]       pipe_entry_q;
@@ -171,8 +171,11 @@ module cur_update_glue #(
   logic   [       1:0][     3:0][23:0] part_q;
   logic   [       1:0][     1:0][31:0] prod_q;
   logic   [ AddrW-1:0]                 base_q;
-  logic   [      32:0]                 mid_q;
-  logic   [      32:0]                 low_q;
+  logic   [ AddrW-1:0]                 state_base_q;
+  logic   [      16:0]                 mid_low_q;
+  logic   [      16:0]                 mid_high_q;
+  logic   [      16:0]                 low_low_q;
+  logic   [      16:0]                 low_high_q;
   logic   [      31:0]                 high_q;
   logic   [      33:0]                 low_sum_q;
   logic   [      31:0]                 high_sum_q;
@@ -206,13 +209,20 @@ module cur_update_glue #(
       end
     end
     base_q       <= desc.table_base;
-    mid_q        <= 33'(prod_q[0][1]) + 33'(prod_q[1][0]);
-    low_q        <= 33'(prod_q[0][0]) + 33'(base_q[31:0]);
+    state_base_q <= desc.state_base;
+
+    // Add the cross terms and the low base in halves
+    mid_low_q    <= 17'(prod_q[0][1][15:0]) + 17'(prod_q[1][0][15:0]);
+    mid_high_q   <= 17'(prod_q[0][1][31:16]) + 17'(prod_q[1][0][31:16]);
+    low_low_q    <= 17'(prod_q[0][0][15:0]) + 17'(base_q[15:0]);
+    low_high_q   <= 17'(prod_q[0][0][31:16]) + 17'(base_q[31:16]);
     high_q       <= prod_q[1][1] + base_q[63:32];
-    low_sum_q    <= 34'(low_q) + 34'({mid_q[15:0], 16'd0});
-    high_sum_q   <= high_q + 32'(mid_q[32:16]);
+
+    // Take in the carries of the halves
+    low_sum_q    <= {18'(low_high_q) + 18'(mid_low_q[15:0]) + 18'(low_low_q[16]), low_low_q[15:0]};
+    high_sum_q   <= high_q + 32'(mid_high_q) + 32'(mid_low_q[16]);
     row_addr_q   <= {high_sum_q + 32'(low_sum_q[33:32]), low_sum_q[31:0]};
-    state_addr_q <= desc.state_base + {30'd0, pipe_claim_q[4].index, 2'b00};
+    state_addr_q <= state_base_q + {30'd0, pipe_claim_q[4].index, 2'b00};
   end
 
   // Issue a claimed update
