@@ -60,6 +60,34 @@ module cur_update_hazard #(
     return remainder;
   endfunction
 
+  // Find the index bits that feed each remainder bit, by hashing each index bit alone. The hash
+  // is linear, so each remainder bit is the parity of its own bits, which synthesis builds as a
+  // balanced tree. The loop above came out as one long chain of gates.
+  typedef logic [EntryW-1:0][IndexW-1:0] masks_t;
+
+  function automatic masks_t masks_of();
+    masks_t            masks;
+    logic [EntryW-1:0] remainder;
+    masks = '0;
+    for (int b = 0; b < IndexW; b++) begin
+      remainder = entry_of(IndexW'(1) << b);
+      for (int e = 0; e < EntryW; e++) begin
+        masks[e][b] = remainder[e];
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam masks_t Masks = masks_of();
+
+  function automatic logic [EntryW-1:0] hash_of(logic [IndexW-1:0] index);
+    logic [EntryW-1:0] hash;
+    for (int e = 0; e < EntryW; e++) begin
+      hash[e] = ^(index & Masks[e]);
+    end
+    return hash;
+  endfunction
+
   // Table and parked store
   logic  [Entries-1:0]             busy_q;
   logic  [Entries-1:0]             parked_q;
@@ -126,7 +154,7 @@ module cur_update_hazard #(
     end else if (in_ready_o) begin
       stage_valid_q <= in_valid_i;
       if (in_valid_i) begin
-        stage_entry_q <= entry_of(in_index_i);
+        stage_entry_q <= hash_of(in_index_i);
       end
     end
   end
