@@ -32,8 +32,6 @@ module cur_fp_add (
   logic [ExpW-1:0] greater_exp;
   logic [ExpW-1:0] exp_diff;
   logic            near;
-  logic            exp_odd;
-  logic [  ManW:0] near_lesser;
 
   assign a_nan = (a_i[30:23] == '1) && (a_i[22:0] != '0);
   assign b_nan = (b_i[30:23] == '1) && (b_i[22:0] != '0);
@@ -54,12 +52,6 @@ module cur_fp_add (
   assign exp_diff = swap ? b_minus_a : a_minus_b[ExpW-1:0];
   assign near = (a_i[31] != b_i[31]) && ((a_minus_b[ExpW:1] == '0) || (a_minus_b == '1));
 
-  // Align the near path's lesser operand by the parity of the exponents. Both differences have
-  // that parity, so it is ready long before the magnitude compare.
-  assign exp_odd = a_exp[0] ^ b_exp[0];
-  assign near_lesser = exp_odd ? {1'b0, lesser[30:23] != '0, lesser[22:0]} :
-      {lesser[30:23] != '0, lesser[22:0], 1'b0};
-
   logic            s1_special;
   logic [    31:0] s1_special_value;
   logic            s1_sign;
@@ -70,7 +62,6 @@ module cur_fp_add (
   logic [ManW-1:0] s1_lesser_man;
   logic [ExpW-1:0] s1_shift;
   logic            s1_near;
-  logic [  ManW:0] s1_near_lesser;
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
@@ -85,7 +76,6 @@ module cur_fp_add (
       s1_lesser_man <= {lesser[30:23] != '0, lesser[22:0]};
       s1_shift <= exp_diff;
       s1_near <= near;
-      s1_near_lesser <= near_lesser;
     end
   end
 
@@ -102,11 +92,14 @@ module cur_fp_add (
 
   // Subtract early on the near path, where the exponents differ by at most one and
   // cancellation can be deep, so that its leading zeros are counted beside the far add.
-  // The lesser operand comes aligned from the register, because a select by the shift
-  // ahead of this subtract missed the clock.
+  // Both alignments are subtracted, and the exponent difference only selects.
+  logic [SumW-1:0] near_difference_even;
+  logic [SumW-1:0] near_difference_odd;
   logic [SumW-1:0] near_difference;
 
-  assign near_difference = {1'b0, s1_greater_man, 3'b000} - {1'b0, s1_near_lesser, 2'b00};
+  assign near_difference_even = {1'b0, s1_greater_man, 3'b000} - {1'b0, s1_lesser_man, 3'b000};
+  assign near_difference_odd = {1'b0, s1_greater_man, 3'b000} - {2'b00, s1_lesser_man, 2'b00};
+  assign near_difference = s1_shift[0] ? near_difference_odd : near_difference_even;
 
   logic            s2_special;
   logic [    31:0] s2_special_value;

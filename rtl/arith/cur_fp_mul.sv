@@ -85,32 +85,12 @@ module cur_fp_mul (
     end
   end
 
-  // Sum the partial products, and prepare the exponent cases of both product ranges. The cross
-  // products meet only the middle 24 bits, whose carry of 0 to 2 then picks one of three upper
-  // sums added beside them, because one carry chain over all 36 upper bits missed the clock.
+  // Sum the partial products, and prepare the exponent cases of both product ranges
   logic        [ProdW-1:0] product;
-  logic        [ ManW+1:0] middle;
-  logic        [HalfW-1:0] upper_plus_zero;
-  logic        [HalfW-1:0] upper_plus_one;
-  logic        [HalfW-1:0] upper_plus_two;
-  logic        [HalfW-1:0] upper;
   logic signed [ ExpW-1:0] tiny_shift;
 
-  assign middle = (ManW + 2)'({s1_high_high[HalfW-1:0], s1_low_low[2*HalfW-1:HalfW]}) +
-      (ManW + 2)'(s1_low_high) + (ManW + 2)'(s1_high_low);
-  assign upper_plus_zero = s1_high_high[2*HalfW-1:HalfW];
-  assign upper_plus_one = s1_high_high[2*HalfW-1:HalfW] + HalfW'(1);
-  assign upper_plus_two = s1_high_high[2*HalfW-1:HalfW] + HalfW'(2);
-
-  always_comb begin
-    case (middle[ManW+1:ManW])
-      2'd0: upper = upper_plus_zero;
-      2'd1: upper = upper_plus_one;
-      default: upper = upper_plus_two;
-    endcase
-  end
-
-  assign product = {upper, middle[ManW-1:0], s1_low_low[HalfW-1:0]};
+  assign product = {s1_high_high, s1_low_low} + (ProdW'(s1_low_high) << HalfW) +
+      (ProdW'(s1_high_low) << HalfW);
 
   // A result below the minimum exponent moves by the leading zeros less the exponent deficit
   assign tiny_shift = ExpW'(s1_lead) + s1_exp - 1'b1;
