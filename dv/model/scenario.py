@@ -143,6 +143,11 @@ class Scenario:
     def memory_timing(self, lat_min=100, lat_max=600, ar_gap=20, r_gap=10, w_gap=20):
         self.cmd("MEM", lat_min, lat_max, ar_gap, r_gap, w_gap)
 
+    def keyed_timing(self, on=True):
+        """Restart the memories' random draws from the seed, so that each job started after this
+        command meets the same draws, or return them to the simulator's random stream."""
+        self.cmd("MEMKEY", int(on), self.seed)
+
     def read_at_ar(self, on=True):
         """Row reads take their data when the AR is accepted, so a read whose AR came before a
         write returns the old data however late its beats go out."""

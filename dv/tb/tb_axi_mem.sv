@@ -101,6 +101,28 @@ module tb_axi_mem #(
   longint      picked = 0;
   bit          seen           [1<<IdW];
 
+  // Draws taken from each keyed stream since the last MEMKEY command
+  typedef enum int unsigned {
+    DrawLatency,
+    DrawPick,
+    DrawWrite
+  } draw_t;
+  longint unsigned draws[3] = '{0, 0, 0};
+  int unsigned     epoch = 0;
+
+  function automatic longint unsigned draw(draw_t kind);
+    if (epoch != timing_epoch) begin
+      epoch = timing_epoch;
+      draws = '{0, 0, 0};
+    end
+    draws[kind]++;
+    return keyed_draw({32'(RowPort), 16'(Port), 16'(kind)}, draws[kind]);
+  endfunction
+
+  function automatic int unsigned draw_range(draw_t kind, int unsigned high, int unsigned low);
+    return low + int'(draw(kind) % (longint'(high) - low + 1));
+  endfunction
+
   // Beat address of an INCR burst
   function automatic addr_t beat_addr(addr_t addr, int unsigned beat);
     if (beat == 0) return addr;
@@ -183,7 +205,8 @@ module tb_axi_mem #(
         b.addr = ar_addr_i;
         b.len  = ar_len_i;
         b.beat = 0;
-        b.due  = cycle + latency() + extra_latency(ar_addr_i);
+        b.due  = cycle + (keyed_timing ? draw_range(DrawLatency, lat_max, lat_min) : latency()) +
+                 extra_latency(ar_addr_i);
         b.taken = now;
         b.data.delete();
 
@@ -259,7 +282,8 @@ module tb_axi_mem #(
         if (pick.size() != 0 && !gap(r_gap)) begin
           int unsigned k;
           addr_t a;
-          k = pick[$urandom_range(pick.size()-1, 0)];
+          k = pick[keyed_timing ? draw_range(DrawPick, pick.size() - 1, 0) :
+                                  $urandom_range(pick.size() - 1, 0)];
           a = beat_addr(reads[k].addr, reads[k].beat);
           cur_tag <= reads[k].tag;
           picked <= now;
@@ -311,10 +335,16 @@ module tb_axi_mem #(
           end
           br.id = writes[0].id;
           br.resp = err ? 2'b10 : 2'b00;
-          br.due = cycle + $urandom_range(20, 1);
           br.tag = next_write;
-          br.with_response = $urandom_range(1, 0) == 1;
-          br.visible = cycle + $urandom_range(br.due - cycle, 0);
+          if (keyed_timing) begin
+            br.due = cycle + draw_range(DrawWrite, 20, 1);
+            br.with_response = draw_range(DrawWrite, 1, 0) == 1;
+            br.visible = cycle + draw_range(DrawWrite, br.due - cycle, 0);
+          end else begin
+            br.due = cycle + $urandom_range(20, 1);
+            br.with_response = $urandom_range(1, 0) == 1;
+            br.visible = cycle + $urandom_range(br.due - cycle, 0);
+          end
           next_write++;
           bresps.push_back(br);
           void'(writes.pop_front());

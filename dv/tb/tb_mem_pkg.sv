@@ -27,6 +27,14 @@ package tb_mem_pkg;
   // Read return order: 0 random; 1 released in batches of 128 cycles, even reads of a port first
   int unsigned read_order = 0;
 
+  // With keyed timing each memory takes its random draws from numbered streams of its own, which
+  // restart from the key at every MEMKEY command, instead of from the simulator's random stream.
+  // Jobs that start after the same command then meet the same draws whatever ran before them and
+  // whichever simulator runs them.
+  bit keyed_timing = 1'b0;
+  longint unsigned timing_key = 0;
+  int unsigned timing_epoch = 0;
+
   // Row reads take the data of every beat when their AR is accepted, as a memory that serves a
   // read at once may, instead of when each beat goes out
   bit read_at_ar = 1'b0;
@@ -157,6 +165,20 @@ package tb_mem_pkg;
 
   function automatic int unsigned latency();
     return $urandom_range(lat_max, lat_min);
+  endfunction
+
+  // Mix 64 bits (the splitmix64 finaliser)
+  function automatic longint unsigned mix(longint unsigned value);
+    longint unsigned z;
+    z = value + 64'h9E37_79B9_7F4A_7C15;
+    z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return z ^ (z >> 31);
+  endfunction
+
+  // Draw of the given count from the keyed stream named by salt
+  function automatic longint unsigned keyed_draw(longint unsigned salt, longint unsigned count);
+    return mix(mix(timing_key ^ salt) ^ count);
   endfunction
 
   // Extra latency of reads that start in the slow address range

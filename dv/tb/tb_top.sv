@@ -811,6 +811,12 @@ module tb_top;
           void'($sscanf(line, "%s %h", cmd, a));
           read_order = a;
         end
+        "MEMKEY": begin
+          void'($sscanf(line, "%s %h %h", cmd, a, b));
+          keyed_timing = a[0];
+          timing_key = b;
+          timing_epoch++;
+        end
         "RDAR": begin
           void'($sscanf(line, "%s %h", cmd, a));
           read_at_ar = a[0];

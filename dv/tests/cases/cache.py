@@ -515,6 +515,10 @@ def hot_zipf(s):
         if on:
             start_cache(s)
         job = table.job(s, bags, log2_chunk=4)
+
+        # Start both jobs from the same memory draws, so that the order in which due reads
+        # return does not differ between them by where each falls in one random stream
+        s.keyed_timing()
         s.cmd("MARK")
         run_measured(s, name, [job], enabled=on)
         s.cmd("ELAPSED", f"{name}_cache_cycles")
