@@ -341,7 +341,7 @@ Hot-row cache in the Curassow-SLS interface specification.
    * - 6
      - A hot workload took more cycles with the cache than without (``cache_hot_zipf``, 15,236 against 15,116). A miss went to memory only after its last line was looked up, so each miss waited for the lookup of its whole burst before its memory latency began.
      - medium
-     - A miss goes to memory at its first line that is not valid, and the lookup of its later lines goes on behind the AR. A beat of a read whose lookup has not finished is held at the port with RREADY low, so that each beat finds the way its line was given. A snoop or an invalidate that meets a line still to be looked up marks it drop, because the memory may have read it before the write. The hot workload still takes 1.3% more cycles (15,320) and stays a known issue.
+     - A miss goes to memory at its first line that is not valid, and the lookup of its later lines goes on behind the AR. A beat of a read whose lookup has not finished is held at the port with RREADY low, so that each beat finds the way its line was given. A snoop or an invalidate that meets a line still to be looked up marks it drop, because the memory may have read it before the write. The hot workload still takes 0.9% more cycles on average over ten seeds and stays a known issue.
      - cache_unit_r_hold, cache_unit_cex_snoop_before_lookup, cache_unit_cex_memory_before_lookup (dv/unit/cache), cache model, cache_hot_zipf, cache_fast_memory, cache_train_snoop_backward, cache_train_snoop_forward
 
 The reviewer also worked these through and found them sound: the shared input

@@ -205,16 +205,26 @@ valid or pinned shows only where a test counts hits or pin overflows exactly. ``
 does so on every build, and the refill phase of ``cache_fast_memory`` and ``gls_cache`` only on
 one-port builds.
 
-On the hot workload (``cache_hot_zipf``) a job takes 1.3% more cycles with the cache enabled
-than disabled (15,320 against 15,116), against the specification's rule that it takes no
-more. Two arbitrations of the cache's read data path were tried. Alternating hit beats with
-memory beats cost 3.9%, because the reorder buffer delivers in order and waits for the misses'
-beats. Memory beats first, with a hit beat taking the path after 16 cycles of waiting, gave
-0.8% while a miss went to memory after its last line was looked up. A miss now goes to memory
-at its first line that is not valid, which saves at most one cycle on these two-line rows,
-and the run then took 84 more cycles with 282 fewer hit beats. No beat was held at the port
-in that run, so the change comes from the new timing of the misses' reads. The rest is the
-lookup pipeline's six cycles between a read's handshake and its AR.
+On the hot workload (``cache_hot_zipf``) a job takes more cycles with the cache enabled than
+disabled, against the specification's rule that it takes no more. At the test's own seed it takes
+15,338 against 15,290 cycles (0.3% more), with 38% of row beats hit. Over seeds 1 to 9 and 310 it
+takes 0.9% more on average, from 0.6% fewer to 2.2% more, and 8 of the 10 seeds miss (``make test
+TEST_ARGS="--no-unit --only cache_hot_zipf --seed N"``).
+
+The spread comes from the testbench's memories, which pick the next due burst of a port at
+random. The test has each memory draw its latency, return order and write responses from
+streams of its own that restart from the test's seed before each of its two jobs (the ``MEMKEY``
+command of the test program), so it gives the same figures on every simulator. The two jobs
+still see different return orders, because the cache removes 38% of the reads, and the
+difference between them varies by about 100 cycles (0.7%) from seed to seed. A single run
+therefore cannot resolve a change of less than about 1%.
+
+Two arbitrations of the cache's read data path were tried. Alternating hit beats with memory
+beats cost 3.9%, because the reorder buffer delivers in order and waits for the misses' beats.
+Memory beats first, with a hit beat taking the path after 16 cycles of waiting, is the
+arbitration kept. A miss now goes to memory at its first line that is not valid. What is left
+is taken to be the lookup pipeline's six cycles between a read's handshake and its AR, which
+has not been measured apart.
 
 Backward rate
 =============

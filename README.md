@@ -152,7 +152,7 @@ synthesis, layout and sign-off figures, with the trees they were taken on, are i
 | Target 1 with the hot-row cache enabled, a table of 10^6 rows | at least 90%, hit rate below 1% | 94%, hit rate under 0.1% | `target1_cache` |
 | Target 2 with the cache enabled, a table of 10^6 rows | at most 131,784 cycles, hit rate below 1% | 110,348 cycles, hit rate under 0.1% | `target2_cache` |
 | Target 3 with the cache enabled | at most 40 cycles | 32 cycles | `target3_cache` |
-| Hot workload: FP16 rows of D = 64, Zipf exponent 1.05 over 10^6 rows, 400-cycle memory | no more cycles with the cache than without | 15,320 against 15,116 cycles (missed by 1.3%), 38% of row beats hit, 18,872 memory beats saved | `cache_hot_zipf` |
+| Hot workload: FP16 rows of D = 64, Zipf exponent 1.05 over 10^6 rows, 400-cycle memory | no more cycles with the cache than without | 15,338 against 15,290 cycles at the test's seed (0.3% more), 0.9% more on average over ten seeds with 8 of 10 missed, 38% of row beats hit | `cache_hot_zipf` |
 | Pin window over three quarters of the cache under a uniform stream | no memory read of a window line after its row is filled | none of 2,100 (default) and 192 (reduced build) pinned lines read again | `cache_pin_window` |
 | One bag of 2^24 indices at C = 16 (2^20 chunks) through the merge unit | completes, exact | 4,719,089 cycles | `make deep-bag` |
 | One bag of 2^24 indices at C = 4,096 through the smallest build, fixed 100-cycle memory | completes, exact | 55,575,078 cycles (66 minutes of simulation) | `make deep-bag-top` |
@@ -177,7 +177,7 @@ These tests are listed in `dv/tests/known_issues.txt`, so they run and report bu
 - `bwd_rate_sgd` reaches only 78% (D = 64) and 52% (D = 1,024) of its BF16 bounds, below its 80%, because the row path takes 16 elements a cycle.
 - `bwd_rate_adagrad` stays below 80% of its bound in five of eight cases, because a weighted-sum update takes D/4 cycles in the sum of squares and a BF16 update takes D/16 cycles in the row path.
 - `bwd_queue_fill` meets no stop while the state words and state writes are full, and the state reads and sum requests peak at 127 and 126 of 128, because they share the issue credits and hazard entries with the queues around them.
-- `cache_hot_zipf` takes 1.3% more cycles with the cache enabled than disabled (15,320 against 15,116), against the specification's rule, because of the lookup pipeline's six cycles between a read's handshake and its AR.
+- `cache_hot_zipf` takes 0.9% more cycles on average with the cache enabled than disabled over ten seeds (15,338 against 15,290 at its own seed), against the specification's rule, which is taken to be the lookup pipeline's six cycles between a read's handshake and its AR.
 
 These are limits of the design and of its checks:
 
