@@ -160,6 +160,7 @@ module cur_unpack #(
   logic     [       FpW-1:0] scale_q;
   logic     [     Cap*8-1:0] buffer_q;
   logic     [    CountW-1:0] count_q;
+  logic     [    CountW-1:0] line_bytes_q;
 
   // Emit lines
   logic                      en;
@@ -169,17 +170,19 @@ module cur_unpack #(
   logic                      emit;
   logic                      emit_last;
   logic                      row_end;
-  logic     [    CountW-1:0] line_bytes;
-  logic     [    CountW-1:0] consumed;
-  logic     [     Cap*8-1:0] base;
+  logic                      line_full;
+  logic     [    CountW-1:0] head_line_bytes;
+  logic     [    CountW-1:0] rest_count;
+  logic     [     Cap*8-1:0] shifted;
   logic     [    CountW-1:0] base_count;
 
+  // Size a line of the starting row
   always_comb begin
-    unique case (fmt_q)
-      RowFp32: line_bytes = CountW'(WideLineBytes);
-      RowFp16, RowBf16: line_bytes = CountW'(NarrowLineBytes);
-      RowInt8: line_bytes = CountW'(IntLineBytes);
-      default: line_bytes = CountW'(NibbleLineBytes);
+    unique case (head_fmt)
+      RowFp32: head_line_bytes = CountW'(WideLineBytes);
+      RowFp16, RowBf16: head_line_bytes = CountW'(NarrowLineBytes);
+      RowInt8: head_line_bytes = CountW'(IntLineBytes);
+      default: head_line_bytes = CountW'(NibbleLineBytes);
     endcase
   end
 
@@ -189,22 +192,28 @@ module cur_unpack #(
   assign emit = en && row_active_q && !lines_done_q && data_present && !tail_left_q &&
       (quant_q || !long_ahead);
 
-  assign data_present = !data_row || (count_q >= line_bytes) || recv_done_q;
+  assign line_full = count_q >= line_bytes_q;
+  assign rest_count = count_q - line_bytes_q;
+  assign data_present = !data_row || line_full || recv_done_q;
   assign emit_last = emit && (LineCountW'(line_index_q) == lines_q - 1'b1);
-  assign consumed = !emit ? '0 : (count_q >= line_bytes) ? line_bytes : count_q;
-  assign base_count = count_q - consumed;
   assign row_end = row_active_q && (lines_done_q || emit_last) && recv_done_q;
 
+  // Count what stays after a line leaves
+  // The line size is registered and the count is compared with it and reduced by it ahead of the
+  // emit decision, because the shift count of the appended beat fans out over the whole buffer.
   always_comb begin
-    base = buffer_q;
-    if (emit) begin
-      unique case (fmt_q)
-        RowFp32: base = buffer_q >> (WideLineBytes * 8);
-        RowFp16, RowBf16: base = buffer_q >> (NarrowLineBytes * 8);
-        RowInt8: base = buffer_q >> (IntLineBytes * 8);
-        default: base = buffer_q >> (NibbleLineBytes * 8);
-      endcase
-    end
+    base_count = count_q;
+    if (emit) base_count = line_full ? rest_count : '0;
+  end
+
+  // Drop a line from the bottom of the buffer
+  always_comb begin
+    unique case (fmt_q)
+      RowFp32: shifted = buffer_q >> (WideLineBytes * 8);
+      RowFp16, RowBf16: shifted = buffer_q >> (NarrowLineBytes * 8);
+      RowInt8: shifted = buffer_q >> (IntLineBytes * 8);
+      default: shifted = buffer_q >> (NibbleLineBytes * 8);
+    endcase
   end
 
   // Accept beats
@@ -248,10 +257,12 @@ module cur_unpack #(
   // Align the beat to the row start, trim it and append it above the held bytes
   logic [RowDataW-1:0] aligned;
   logic [RowDataW-1:0] keep_mask;
+  logic [   Cap*8-1:0] base;
   logic [   Cap*8-1:0] placed;
   logic [   Cap*8-1:0] held_mask;
   logic [   Cap*8-1:0] buffer_d;
 
+  assign base      = emit ? shifted : buffer_q;
   assign aligned   = append_data >> {offset, 3'b000};
   assign keep_mask = ~({RowDataW{1'b1}} << {take, 3'b000});
   assign placed    = (Cap * 8)'(aligned & keep_mask) << {base_count, 3'b000};
@@ -308,6 +319,7 @@ module cur_unpack #(
       pos_q            <= '0;
       scale_q          <= One;
       count_q          <= '0;
+      line_bytes_q     <= CountW'(WideLineBytes);
     end else begin
       count_q <= base_count;
       if (emit) begin
@@ -321,6 +333,7 @@ module cur_unpack #(
         row_active_q <= 1'b1;
         kind_q <= head.kind;
         fmt_q <= head_fmt;
+        line_bytes_q <= head_line_bytes;
         fp_row_q <= head_fp;
         quant_q <= head_quant;
         qrow_q <= head_qrow;
@@ -613,6 +626,12 @@ module cur_unpack #(
 
   a_push_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> push_ready);
+
+  a_line_bytes_format :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      line_bytes_q == ((fmt_q == RowFp32) ? CountW'(WideLineBytes) :
+      (fmt_q inside {RowFp16, RowBf16}) ? CountW'(NarrowLineBytes) :
+      (fmt_q == RowInt8) ? CountW'(IntLineBytes) : CountW'(NibbleLineBytes)));
 
   a_buffer_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountW'(Cap));
