@@ -59,6 +59,12 @@ ifneq ($(filter $(DESIGN_NAME),$(PNR_MACRO_UNITS)),)
 export CORE_UTILIZATION = 20
 endif
 
+# Repair hold in the index unit to 20 ps over the library's figure. Repaired to 0 ps after global
+# routing, its register files' write data pins lost up to 6 ps at BC to the detailed routes.
+ifeq ($(DESIGN_NAME),cur_unit_idx)
+export HOLD_SLACK_MARGIN = 20
+endif
+
 # Time data pins only until placement has buffered the resets
 export PRE_FLOORPLAN_TCL           = $(PNR_HOME)/syn/pnr/data_pins.tcl
 export PRE_MACRO_PLACE_TCL         = $(PNR_HOME)/syn/pnr/data_pins.tcl
