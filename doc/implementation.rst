@@ -13,40 +13,53 @@ where that estimate meets the clock.
    :header-rows: 1
 
    * - Build
-     - Tree
      - Cells
      - Registers
      - Clock of 1,739 ps (575 MHz)
+     - Latest path
      - Command
    * - Default inference
-     - this tree, with the cache
-     - 2,614,208
-     - 468,629
-     - met with 12 ps to spare
+     - 2,526,351
+     - 443,862
+     - met with 33 ps to spare
+     - weight copy of an unpack unit into its weight multiplier (``g_reducer[0].u_unpack``)
      - ``make synth``
    * - Default training
-     - release 1.0
-     - 2,879,159
-     - 521,010
-     - met with 28 ps to spare
+     - 3,122,802
+     - 561,962
+     - met with 38 ps to spare
+     - inside an unpack lane's weight multiplier (``g_reducer[6].u_unpack.g_lane[13].u_weight``)
      - ``make synth SYNTH_TOP=cur_build_train_default``
    * - Reduced inference
-     - before the cache was placed in the builds
-     - 518,933
-     - 105,609
-     - met with 6 ps to spare
+     - 605,539
+     - 129,941
+     - met with 14 ps to spare
+     - the gather unit's low address half (``g_port[0].u_gather.s3_base_q`` to ``s4_low_q``)
      - ``make synth SYNTH_TOP=cur_build_reduced``
    * - Reduced training
-     - before the cache was placed in the builds
-     - 1,138,195
-     - 237,628
-     - met with 43 ps to spare
+     - 1,188,383
+     - 260,144
+     - met with 0 ps to spare
+     - inside a row path lane's scale multiplier (``u_update.u_row.g_lanes[1].u_lanes.g_lane[3].u_scale``)
      - ``make synth SYNTH_TOP=cur_build_train_reduced``
 
-In the default inference build's run, the latest path ran from the weight copy of an unpack
-unit into its weight multiplier (``g_reducer[3].u_unpack``). The default training build and the
-reduced builds have not been synthesized with the cache, because their runs would not have
-ended in the time left. No synthesis warning is reported.
+All four figures are from this tree's RTL, with the cache. The runs took 7 min 27 s (default
+inference), 20 min 56 s with a peak of 19 GB (default training), 2 min 48 s (reduced inference)
+and 8 min 15 s (reduced training) of wall time. No synthesis warning is reported. The reduced
+training build meets the clock with no margin, and three of the four latest paths lie in the FP
+multiplier's first two stages, which are the first place to look when a build misses.
+
+The default inference build missed by 145 ps before the unpack unit registered the line size of
+its row (``line_bytes_q``). The row format had chosen the line size, which was compared with
+the held byte count, subtracted from it and then used as the shift count of the appended beat
+over the whole line buffer. The line size is now loaded with the format at the row's first
+beat, and the compare and the subtraction are made ahead of the emit decision, which only
+selects the new count. No cycle of the unit changed.
+
+The FP adder's near-path subtract and the multiplier's product sum were also shortened on a
+branch, where they met the estimates of the Adagrad control and the row path, but the default
+inference build then missed by 88 ps in an unpack unit's weight multiplier, so both were taken
+back (see Layout, Results).
 
 The FP adder takes its far-path normalizing shift from a compare of the two aligned operands
 instead of the top bit of their difference, and the near-path exponent from one subtraction of
@@ -55,11 +68,17 @@ register in series. The plain form missed the clock by 12 ps in the reduced buil
 unit. Two million random operand pairs, weighted to subnormal, infinite and near-cancelling
 cases, gave the same sums from both forms.
 
-The gather unit and the update unit's control between its parts (``row_addr_q`` in
-``cur_update_glue``) add the table base to the row product in 32-bit halves over three stages,
-with the carry into the high half last, so that no stage holds more than one 32-bit add. A
-single 64-bit add missed the clock by 5 ps in the gather unit of the default build. The halves
-need no extra stage in either unit, and the latency is unchanged.
+The gather unit adds the table base to the row product in 32-bit halves over three stages, with
+the carry into the high half last, so that no stage holds more than one 32-bit add. A single
+64-bit add missed the clock by 5 ps in the gather unit of the default build. The update unit's
+control between its parts (``row_addr_q`` in ``cur_update_glue``) goes one step further and adds
+the cross terms of the row product and the low base in 16-bit halves, with their carries a
+stage later, and it reads the state base from the job table a cycle ahead, as it does the table
+base. The halves need no extra stage in either unit, and the latency is unchanged.
+
+The hazard table hashes a row index by one parity a bit, each over a mask of index bits worked
+out at elaboration, which synthesis builds as a balanced tree. A loop over the remainder had come
+out as a chain of about 26 XORs. The hash values are unchanged.
 
 The splitter chooses the reducer of a chunk in two cycles (``cur_split_grant``). The first
 registers each reducer's free slot group and the work compare of every pair of reducers. The
