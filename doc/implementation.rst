@@ -276,10 +276,11 @@ merges (``cur_stream_merge``), which take the update unit's reads into port 0 an
 into those of the forward path, and the ``train_core_merge`` unit holds both. In the inference
 build their second inputs are tied off, so they reduce to wires.
 
-The training build shares the units ``glue``, ``split``, ``gather``, ``rob``, ``unpack``, ``reduce``,
-``merge`` and ``post`` with the inference build, because these modules do not read the training
-flag of the configuration. Their netlists, synthesized from training wrappers, were the same
-gate for gate as those of the inference wrappers. The update unit has 537,981 cells after
+The training build shares the units ``glue``, ``split``, ``gather``, ``rob``, ``cache``, ``unpack``,
+``reduce``, ``merge`` and ``post`` with the inference build, because these modules do not read the training
+flag of the configuration. Apart from the cache, their netlists, synthesized from training
+wrappers, were the same gate for gate as those of the inference wrappers. The cache was not
+compared that way. The update unit has 537,981 cells after
 synthesis (``make pnr-synth PNR_UNIT=train_update``), past the 150,000 at which a unit is laid
 out in parts, so ``make pnr PNR_BUILD=train_reduced`` lays out its parts: the front end
 (``cur_update_ctl_front``), the Adagrad control, the gradient loader, the ordered sum of squares,
@@ -395,14 +396,15 @@ job table is an internal bus, so these dies are larger than the units need.
 Results
 -------
 
-Every figure below is from ``make pnr-report`` on this tree, after the layout and proof of each
-unit under ``make pnr-unit`` (or its steps ``make pnr-layout`` and ``make pnr-eq``). Slack is the
-worst of the unit, in ps, with the total of negative slack beside it, and utilization is the
-share of the core that cells and macros take. Units marked with an asterisk were routed before
-the router was let move its tracks to pins (see Tools, Layout). The blockage over the
-macros' pin columns (see Floorplan) changes only units with macros. Of those, ``post``,
-``train_update_sum`` and ``train_update_hazard`` were laid out before it, and the others after it,
-each at its first attempt under it.
+Every unit of both reduced builds was laid out on this tree, with the blockage over the RAM
+macros' pin columns (see Floorplan), and every unit but the two register blocks passes: every
+net routed, no router DRC violation, no negative slack at either corner, and a routed netlist
+proved equal to its RTL. The proofs of ``regs`` and ``train_regs`` ended with no answer, so
+``make pnr-report`` fails on both builds. Slack is the worst of the unit, in ps, with the total
+of negative slack beside it, and utilization is the share of the core that cells and macros
+take.
+
+The reduced inference build (``make pnr-report``):
 
 .. list-table::
    :header-rows: 1
@@ -430,43 +432,55 @@ each at its first attempt under it.
      - +31.5 / 0
      - 0
      - 0
-     - pass, 3 s
-   * - ``regs`` \*
-     - 24,548
-     - 4,108
+     - pass
+   * - ``regs``
+     - 26,543
+     - 4,482
      - 0
-     - 11.1%
-     - +402.8 / 0
-     - +83.0 / 0
-     - +756.1 / 0
-     - +38.6 / 0
+     - 12.2%
+     - +309.3 / 0
+     - +66.2 / 0
+     - +693.1 / 0
+     - +33.6 / 0
      - 0
      - 0
-     - pass, 83 s
+     - no answer
+   * - ``idx``
+     - 158,361
+     - 30,913
+     - 97
+     - 21.3%
+     - +10.8 / 0
+     - +20.8 / 0
+     - +647.6 / 0
+     - +8.1 / 0
+     - 0
+     - 0
+     - pass
    * - ``split``
-     - 12,319
-     - 2,055
+     - 12,943
+     - 2,059
      - 2
-     - 7.9%
-     - +172.8 / 0
-     - +21.5 / 0
-     - +678.8 / 0
-     - +19.7 / 0
+     - 8.2%
+     - +80.1 / 0
+     - +21.2 / 0
+     - +661.8 / 0
+     - +25.3 / 0
      - 0
      - 0
-     - pass, 15 s
-   * - ``gather`` \*
-     - 25,554
-     - 5,374
+     - pass
+   * - ``gather``
+     - 24,460
+     - 5,377
      - 0
-     - 13.1%
-     - +216.2 / 0
-     - +54.0 / 0
-     - +865.1 / 0
-     - +22.6 / 0
+     - 12.8%
+     - +194.5 / 0
+     - +49.4 / 0
+     - +881.8 / 0
+     - +29.6 / 0
      - 0
      - 0
-     - pass, 110 s
+     - pass
    * - ``rob``
      - 56,617
      - 11,369
@@ -478,31 +492,31 @@ each at its first attempt under it.
      - +15.9 / 0
      - 0
      - 0
-     - pass, 38 s
+     - pass
    * - ``cache``
-     - 157,383
-     - 37,769
+     - 153,997
+     - 38,025
      - 10
-     - 55.1%
-     - +266.6 / 0
-     - +44.5 / 0
-     - +694.6 / 0
-     - +12.6 / 0
+     - 54.6%
+     - +273.6 / 0
+     - +29.7 / 0
+     - +722.8 / 0
+     - +19.1 / 0
      - 0
      - 0
-     - pass, 151 s
-   * - ``unpack`` \*
-     - 101,025
-     - 12,641
+     - pass
+   * - ``unpack``
+     - 99,817
+     - 12,645
      - 0
-     - 53.4%
-     - +169.5 / 0
-     - +63.4 / 0
-     - +912.5 / 0
-     - +24.3 / 0
+     - 53.3%
+     - +157.2 / 0
+     - +66.1 / 0
+     - +899.1 / 0
+     - +23.9 / 0
      - 0
      - 0
-     - pass, 561 s
+     - pass
    * - ``reduce``
      - 30,667
      - 5,920
@@ -514,7 +528,7 @@ each at its first attempt under it.
      - +27.7 / 0
      - 0
      - 0
-     - pass, 28 s
+     - pass
    * - ``merge``
      - 60,052
      - 9,528
@@ -526,43 +540,182 @@ each at its first attempt under it.
      - +15.4 / 0
      - 0
      - 0
-     - pass, 47 s
+     - pass
    * - ``post``
-     - 47,400
+     - 47,282
      - 5,859
      - 9
      - 25.5%
-     - +175.7 / 0
-     - +37.1 / 0
-     - +784.4 / 0
-     - +21.3 / 0
+     - +206.0 / 0
+     - +43.5 / 0
+     - +784.5 / 0
+     - +28.7 / 0
      - 0
      - 0
-     - pass, 212 s
-   * - ``out_stream`` \*
+     - pass
+   * - ``out_stream``
      - 5,715
      - 722
      - 0
      - 2.2%
-     - +907.5 / 0
-     - +48.4 / 0
-     - +979.6 / 0
-     - +41.5 / 0
+     - +907.3 / 0
+     - +48.5 / 0
+     - +979.5 / 0
+     - +41.4 / 0
      - 0
      - 0
-     - pass, 9 s
+     - pass
+
+The units of the reduced training build (``make pnr-report PNR_BUILD=train_reduced``), which
+shares nine units with the inference build:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Utilization
+     - WC setup WNS / TNS (ps)
+     - WC hold WNS / TNS (ps)
+     - BC setup WNS / TNS (ps)
+     - BC hold WNS / TNS (ps)
+     - Unrouted nets
+     - Router DRC violations
+     - Equivalence
+   * - ``glue``
+     - 11
+     - 2
+     - 0
+     - 0.0%
+     - +1022.8 / 0
+     - +68.1 / 0
+     - +1022.8 / 0
+     - +31.5 / 0
+     - 0
+     - 0
+     - pass
+   * - ``split``
+     - 12,943
+     - 2,059
+     - 2
+     - 8.2%
+     - +80.1 / 0
+     - +21.2 / 0
+     - +661.8 / 0
+     - +25.3 / 0
+     - 0
+     - 0
+     - pass
+   * - ``gather``
+     - 24,460
+     - 5,377
+     - 0
+     - 12.8%
+     - +194.5 / 0
+     - +49.4 / 0
+     - +881.8 / 0
+     - +29.6 / 0
+     - 0
+     - 0
+     - pass
+   * - ``rob``
+     - 56,617
+     - 11,369
+     - 8
+     - 53.3%
+     - +300.3 / 0
+     - +72.0 / 0
+     - +805.0 / 0
+     - +15.9 / 0
+     - 0
+     - 0
+     - pass
+   * - ``cache``
+     - 153,997
+     - 38,025
+     - 10
+     - 54.6%
+     - +273.6 / 0
+     - +29.7 / 0
+     - +722.8 / 0
+     - +19.1 / 0
+     - 0
+     - 0
+     - pass
+   * - ``unpack``
+     - 99,817
+     - 12,645
+     - 0
+     - 53.3%
+     - +157.2 / 0
+     - +66.1 / 0
+     - +899.1 / 0
+     - +23.9 / 0
+     - 0
+     - 0
+     - pass
+   * - ``reduce``
+     - 30,667
+     - 5,920
+     - 4
+     - 19.2%
+     - +124.1 / 0
+     - +66.9 / 0
+     - +610.0 / 0
+     - +27.7 / 0
+     - 0
+     - 0
+     - pass
+   * - ``merge``
+     - 60,052
+     - 9,528
+     - 30
+     - 51.6%
+     - +76.7 / 0
+     - +43.2 / 0
+     - +720.0 / 0
+     - +15.4 / 0
+     - 0
+     - 0
+     - pass
+   * - ``post``
+     - 47,282
+     - 5,859
+     - 9
+     - 25.5%
+     - +206.0 / 0
+     - +43.5 / 0
+     - +784.5 / 0
+     - +28.7 / 0
+     - 0
+     - 0
+     - pass
    * - ``train_regs``
-     - 29,207
-     - 5,398
+     - 30,767
+     - 5,772
      - 0
-     - 13.6%
-     - +372.2 / 0
-     - +63.6 / 0
-     - +769.2 / 0
-     - +36.5 / 0
+     - 14.5%
+     - +413.1 / 0
+     - +34.0 / 0
+     - +757.8 / 0
+     - +33.7 / 0
      - 0
      - 0
-     - pass, 25 s
+     - no answer
+   * - ``train_idx``
+     - 195,751
+     - 39,000
+     - 101
+     - 21.5%
+     - +34.7 / 0
+     - +64.4 / 0
+     - +602.7 / 0
+     - +10.2 / 0
+     - 0
+     - 0
+     - pass
    * - ``train_out_axi``
      - 58,895
      - 10,196
@@ -574,55 +727,7 @@ each at its first attempt under it.
      - +21.4 / 0
      - 0
      - 0
-     - pass, 32 s
-   * - ``train_update_grad``
-     - 38,782
-     - 7,879
-     - 16
-     - 35.4%
-     - +265.6 / 0
-     - +40.3 / 0
-     - +883.0 / 0
-     - +8.5 / 0
-     - 0
-     - 0
-     - pass, 48 s
-   * - ``train_update_sum``
-     - 66,490
-     - 9,830
-     - 48
-     - 54.6%
-     - +141.5 / 0
-     - +48.4 / 0
-     - +828.0 / 0
-     - +19.6 / 0
-     - 0
-     - 0
-     - pass, 58 s
-   * - ``train_update_read``
-     - 1,542
-     - 192
-     - 0
-     - 0.6%
-     - +252.5 / 0
-     - +46.3 / 0
-     - +668.4 / 0
-     - +40.9 / 0
-     - 0
-     - 0
-     - pass, 1 s
-   * - ``train_update_write``
-     - 3,064
-     - 177
-     - 0
-     - 1.1%
-     - +475.3 / 0
-     - +60.5 / 0
-     - +763.3 / 0
-     - +35.4 / 0
-     - 0
-     - 0
-     - pass, 1 s
+     - pass
    * - ``train_update_front``
      - 53,345
      - 11,755
@@ -634,7 +739,7 @@ each at its first attempt under it.
      - +10.9 / 0
      - 0
      - 0
-     - pass, 99 s
+     - pass
    * - ``train_update_adagrad``
      - 133,738
      - 28,704
@@ -646,43 +751,31 @@ each at its first attempt under it.
      - +12.6 / 0
      - 0
      - 0
-     - pass, 101 s
-   * - ``train_update_hazard``
-     - 25,671
-     - 5,267
-     - 3
-     - 53.7%
-     - +123.8 / 0
-     - +40.1 / 0
-     - +785.0 / 0
-     - +9.2 / 0
+     - pass
+   * - ``train_update_grad``
+     - 38,782
+     - 7,879
+     - 16
+     - 35.4%
+     - +265.6 / 0
+     - +40.3 / 0
+     - +883.0 / 0
+     - +8.5 / 0
      - 0
      - 0
-     - pass, 36 s
-   * - ``train_update_rows``
-     - 3,191
-     - 598
-     - 3
-     - 53.4%
-     - +761.4 / 0
-     - +25.4 / 0
-     - +1081.4 / 0
-     - +25.7 / 0
+     - pass
+   * - ``train_update_sum``
+     - 64,802
+     - 9,830
+     - 48
+     - 54.1%
+     - +206.9 / 0
+     - +44.4 / 0
+     - +907.8 / 0
+     - +21.0 / 0
      - 0
      - 0
-     - pass, 4 s
-   * - ``train_update_glue``
-     - 27,420
-     - 3,798
-     - 6
-     - 11.0%
-     - +132.7 / 0
-     - +20.6 / 0
-     - +659.8 / 0
-     - +12.9 / 0
-     - 0
-     - 0
-     - pass, 19 s
+     - pass
    * - ``train_update_row_ctl``
      - 77,246
      - 12,828
@@ -694,7 +787,7 @@ each at its first attempt under it.
      - +12.9 / 0
      - 0
      - 0
-     - pass, 27 s
+     - pass
    * - ``train_update_lanes``
      - 77,946
      - 9,136
@@ -706,7 +799,67 @@ each at its first attempt under it.
      - +33.9 / 0
      - 0
      - 0
-     - pass, 94 s
+     - pass
+   * - ``train_update_read``
+     - 1,542
+     - 192
+     - 0
+     - 0.6%
+     - +252.5 / 0
+     - +46.3 / 0
+     - +668.4 / 0
+     - +40.9 / 0
+     - 0
+     - 0
+     - pass
+   * - ``train_update_write``
+     - 3,064
+     - 177
+     - 0
+     - 1.1%
+     - +475.3 / 0
+     - +60.5 / 0
+     - +763.3 / 0
+     - +35.4 / 0
+     - 0
+     - 0
+     - pass
+   * - ``train_update_hazard``
+     - 25,491
+     - 5,267
+     - 3
+     - 53.7%
+     - +387.6 / 0
+     - +45.9 / 0
+     - +791.8 / 0
+     - +9.8 / 0
+     - 0
+     - 0
+     - pass
+   * - ``train_update_rows``
+     - 3,191
+     - 598
+     - 3
+     - 53.4%
+     - +761.4 / 0
+     - +25.4 / 0
+     - +1081.4 / 0
+     - +25.7 / 0
+     - 0
+     - 0
+     - pass
+   * - ``train_update_glue``
+     - 27,686
+     - 3,864
+     - 6
+     - 11.1%
+     - +195.1 / 0
+     - +35.1 / 0
+     - +683.6 / 0
+     - +16.1 / 0
+     - 0
+     - 0
+     - pass
    * - ``train_core_merge``
      - 1,253
      - 0
@@ -718,101 +871,43 @@ each at its first attempt under it.
      - +118.5 / 0
      - 0
      - 0
-     - pass, 3 s
+     - pass
 
-The report also sets the sum of the cells of the units laid out beside the cells of the whole
-build after synthesis. Before the units laid out with the blockage over the pin columns passed,
-it gave 262,661 against 518,933 for the reduced inference build (``make pnr-report``) and 332,701
-against 1,138,195 for the reduced training build (``make pnr-report PNR_BUILD=train_reduced``),
-where the units that did not pass or were not reached counted nothing. The build holds two
-unpack units, two reducers and two halves of the row path's lanes where the table lists one of
-each, and layout adds buffers and the clock tree. The row arbiters of a
-build with one port have a single input each and are only wiring, so the ``glue`` unit holds
-little more than the reset synchronizer's two flops.
+The report sets the sum of the cells of the units beside the cells of the whole build after
+synthesis: 676,465 against 605,539 for the reduced inference build and 1,279,345 against
+1,188,383 for the reduced training build. The build holds two unpack units, two reducers and
+two halves of the row path's lanes where the table lists one of each, and layout adds buffers
+and the clock tree. A unit alone also carries port buffers and timing repair that the build
+does not need. The row arbiters of a build with one port have a single input each and are only
+wiring, so the ``glue`` unit holds little more than the reset synchronizer's two flops.
 
-The attempts below did not pass. Apart from the two index units, each of these units passed
-later with the blockage over the pin columns (see Floorplan). A flow stops before its final
-reports where the router leaves shorts, and the timing of such an attempt is that after global
-routing, from the flow's logs.
+Each unit passed at its first attempt under the blockage, apart from ``idx``. Its first
+attempt routed clean and met setup, with ``ready_valid_o`` now driven from a register, but
+missed BC hold by 6.0 ps (TNS 6.8 ps), from the index write stage into a data pin of a register
+file with a library hold time of 50 ps. Hold repair had reached +0.24 ps after global routing,
+and detailed routing lost the rest. The second attempt repairs hold to a margin of 20 ps
+(``HOLD_SLACK_MARGIN`` for ``cur_unit_idx`` only), which cost setup 25.8 ps (+36.6 to +10.8).
 
-.. list-table::
-   :header-rows: 1
+The proofs of ``regs`` and ``train_regs`` ran out of their budget (2,575 s and 2,659 s) without
+pairing every register. The checker left the 32 bits of the read data capture (``rdata_q`` in
+``cur_regs_file``), which has no reset, open, and 72 registers of the RTL unknown after reset.
+The proof of the synthesized ``train_regs`` netlist gave the same result, so the layout is not
+the cause. Both proofs passed in earlier layouts, before the cache's registers (pin windows,
+counters and their read decode) were added to the block. The checker's relaxed settings for
+registers without reset were not tried, because they weaken the proof.
 
-   * - Unit
-     - Attempt and settings
-     - Router DRC violations
-     - Setup and hold after global routing (ps)
-   * - ``split``
-     - 1: halo 10 um, 170 um die, place density 0.55
-     - 280 after five rounds that no longer reduced the count, all on M4 and V4 at the pin edge of one register file
-     - WC setup +186.1, hold +13.5
-   * - ``split``
-     - 2: as 1, place density 0.35
-     - 130 after five rounds, 114 on M4, at the pin edge of one register file
-     - WC setup +152.2, hold +24.7
-   * - ``idx``
-     - 1: halo 10 um, 50% utilization
-     - 11,018 after two iterations (7,052 M4 spacing), then stopped
-     - WC setup -17.6 (TNS -18.4, 2 endpoints at the output ``ready_valid_o``), hold +0.6
-   * - ``idx``
-     - 2: halo 10 um, 20% utilization
-     - 21,223 after the first iteration (6,898 M4 spacing), then stopped
-     - WC setup -102.0 (TNS -793.9, 9 endpoints at ``ready_valid_o``), hold +5.1
-   * - ``train_out_axi``
-     - 1: 170 um die, tracks moved to pins
-     - 405 after six rounds, 384 on M4, at its register file or its supply rails; not laid out again for want of time
-     - WC setup +282.0, hold +17.0
-   * - ``train_update_grad``
-     - 1: 50% utilization
-     - not routed: its pins did not fit on the die's edge
-     - none
-   * - ``train_update_grad``
-     - 2: 170 um die, tracks moved to pins
-     - 590 after five rounds, 511 at its 16 register files or their supply rails
-     - WC setup +272.0, hold +8.7
-   * - ``merge``
-     - 1: halo 10 um, 50% utilization, tracks moved to pins
-     - 1,533 after five rounds, 1,497 on M4, 1,495 of them at macros or their supply rails; not laid out again for want of time
-     - WC setup +57.6, hold +4.7
-   * - ``cache``
-     - 1: halo 10 um, 50% utilization, tracks moved to pins
-     - 670 after four rounds, 614 on M4, at the macros' pin edges; not laid out again for want of time
-     - WC setup +266.1, hold +4.4
-   * - ``reduce``
-     - 1: 50% utilization
-     - not routed: its 4,823 pins did not fit on the die's edge
-     - none
-   * - ``reduce``
-     - 2: 170 um die, tracks moved to pins
-     - 334 after five rounds, 302 on M4, at the register files' pin edges
-     - WC setup +102.6, hold +24.5
-   * - ``train_idx``
-     - 1: 20% utilization, routing blocked over the macros' pin columns
-     - 0, and no unrouted net, among its 101 macros
-     - WC setup -127.2 in the final report (TNS -887.9, 9 endpoints on paths from or to ports, the worst at the output ``ready_valid_o``, while every path between registers met with 14.2 ps to spare), hold +58.3, BC setup +567.8, BC hold +1.6; its routed netlist was proved equal to its RTL in 105 s; not laid out again, since the miss is the output path that the inference ``idx`` also misses
+Synthesis for layout estimated that three units would miss the clock under its 5% derate, and
+their layouts met it: the Adagrad control by 18 ps (inside the FP adder of its state update,
++82.0 ps after layout), the reduced build's unpack unit by 99 ps (from a lane's bias adder into
+its weight multiplier, +157.2 ps after layout), and the whole row path by 16 ps, whose control
+and lanes are laid out apart (``make pnr-synth PNR_BUILD=train_reduced PNR_UNIT=<unit>``). A
+faster FP adder and multiplier met the first and the last of these estimates on a branch, but
+the default inference build then missed by 88 ps (see Synthesis). The update unit's control
+between its parts and its hazard table, which had missed by 15 ps and 6 ps, meet the estimate
+now with 4 ps and 17 ps to spare.
 
-The index unit missed setup by 17.6 ps after global routing, at its output ``ready_valid_o``,
-whose path the unit's output budget of 20% makes longer than inside the build. The chunk-ready
-report is therefore driven from a register (``cur_idx_chunks``), loaded from the head that the
-fetch order will have next, so that no lookup of the waiting table lies on its way to the
-output. Both index units in the table were laid out before this register was added.
-
-Every unit of the reduced training build has now been laid out at least once. The synthesis
-estimates of three units that passed missed the clock under the 5% derate, and their layouts
-met it. The Adagrad control missed by 18 ps on paths inside the FP adder of its state update and
-the FP multiplier of its mean, the same modules that the reducers and the row path use.
-The update unit's control between its parts missed by 15 ps on the 32-bit add of the table base
-to the low product of the row address, and the hazard table by 6 ps on the hash of the index
-from its input port (``make pnr-synth PNR_BUILD=train_reduced PNR_UNIT=<unit>``). The whole row
-path misses by 16 ps on the same estimate, and its control and lanes meet it apart.
-
-With the blockage over the pin columns, the reorder buffer stayed clean, and the split unit, the
-reducer, the merge unit, the cache, the write port and the gradient loader routed clean at
-their first attempt, where they had kept 130, 334, 1,533, 670, 405 and 590 violations at their
-macros' pin edges before. The router's own check lists, apart from its count, 2 to 15 places in
-each of these units where an M5 strap of the power grid lies in the blockage. A
-blockage draws no metal, and the flow removes it before the final layout, so these are no
-faults.
+The router's own check lists, apart from its count, up to 16 places in a unit where an M5 strap
+of the power grid lies in the blockage. A blockage draws no metal, so these are no faults.
 
 The write port's wrapper brings out the port's snoop handshake. With the snoop acknowledge left
 open, synthesis removes the payload register file, and the equivalence check then finds the
