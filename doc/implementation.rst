@@ -387,6 +387,9 @@ Every unit is laid out with these settings of ``syn/pnr/config.mk``:
    * - ``CORE_UTILIZATION``
      - 50, and 20 for both index units
      - room for the index units' register files (97 in the inference unit) with their halos
+   * - ``HOLD_SLACK_MARGIN``
+     - 20 ps for the inference index unit
+     - detailed routing lost the hold margin that repair had left at a register file's data pin (see Results)
 
 The units on the 170 um die are ``glue``, ``regs``, ``split``, ``gather``, ``reduce``, ``post``,
 ``out_stream``, ``train_regs``, ``train_out_axi``, ``train_core_merge`` and the update unit's
@@ -993,9 +996,9 @@ check timing (no delays are annotated), and it covers only what its tests exerci
 Sign-off results
 ----------------
 
-The proofs of the routed units are in the layout table under Layout. Every unit that reached a
-routed netlist was proved equal to its RTL, each in less than ten minutes, so no unit had to be
-proved by its parts and no open tool stood in for the checker.
+The proofs of the routed units are in the layout tables under Layout. Every routed unit netlist
+but those of the two register blocks was proved equal to its RTL, each in less than four
+minutes, so no unit had to be proved by its parts and no open tool stood in for the checker.
 
 .. list-table::
    :header-rows: 1
@@ -1004,13 +1007,17 @@ proved by its parts and no open tool stood in for the checker.
      - Check
      - Result
      - Command
-   * - ``cur_build_reduced``, synthesized (518,933 cells)
+   * - ``cur_build_reduced``, synthesized (605,539 cells)
      - gate-level run, ``gls_forward``
-     - pass, 3,596 cycles in 78 s, no X on the 3,587 cycles after reset
+     - pass, 3,634 cycles, no X on the 3,625 cycles after reset
      - ``make signoff-gls SIGNOFF_TOP=cur_build_reduced``
-   * - ``cur_build_train_reduced``, synthesized (1,138,195 cells)
+   * - ``cur_build_reduced``, synthesized (605,539 cells)
+     - gate-level run, ``gls_cache``
+     - pass, 1,664 cycles, no X on the 1,655 cycles after reset; the hit job looked up 256 lines, hit 256 and read no memory beat
+     - ``make signoff-gls SIGNOFF_TOP=cur_build_reduced``
+   * - ``cur_build_train_reduced``, synthesized (1,188,383 cells)
      - gate-level run, ``gls_train``
-     - pass, 6,156 cycles in 615 s, no X on the 6,147 cycles after reset
+     - pass, 6,302 cycles, no X on the 6,293 cycles after reset
      - ``make signoff-gls SIGNOFF_TOP=cur_build_train_reduced``
    * - ``cur_build_reduced``, synthesized, earlier tree (515,432 cells)
      - equivalence
@@ -1029,10 +1036,10 @@ proved by its parts and no open tool stood in for the checker.
      - not proved: no answer after 896 s, then stopped
      - ``make signoff SIGNOFF_TOP=cur_build_train_reduced EQ_BUDGET=2400``
 
-The two gate-level runs are of netlists synthesized from the tree before the hot-row cache was
-placed in the builds, run with a reference model that expects version 1.1. ``gls_cache`` has run
-on the RTL only, because no netlist of the reduced build with the cache has been synthesized. The whole-build
-equivalence checks were not run again.
+The gate-level runs are of the netlists of the Synthesis table, from this tree. They took 40 s
+(reduced inference, both tests) and 73 s (reduced training) of wall time. The whole-build
+equivalence checks were not run again on this tree, and the default builds were not run at gate
+level.
 
 Design limits
 =============
