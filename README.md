@@ -131,10 +131,10 @@ model`).
 
 ## Measured results
 
-Figures from `make test` on the default build unless named otherwise. The coverage, lint,
-elaboration, test, formal and mutant rows come from one run of `.ci/run` on 8 cores. The
-synthesis, layout and sign-off figures, with the trees they were taken on, are in
-`doc/implementation.rst`.
+Figures from `make test` on the default build unless named otherwise. The lint,
+elaboration, test and formal rows come from one run of `.ci/run` on 8 cores, and the coverage
+and mutant rows from their own make targets on this tree. The synthesis, layout and sign-off
+figures are in `doc/implementation.rst`.
 
 | Requirement | Target | Measured | Make target or test |
 |---|---|---|---|
@@ -162,10 +162,10 @@ synthesis, layout and sign-off figures, with the trees they were taken on, are i
 | Unit and top-level tests | pass, apart from the listed known issues | 122 passed, 0 failed, and the 4 listed known issues `cache_hot_zipf`, `bwd_rate_sgd`, `bwd_queue_fill` and `bwd_rate_adagrad` failed | `make test` |
 | Formal proofs, bounded | pass, with each depth stated | 18 of 19 tasks passed at depths of 9 to 20 cycles, and the cache's fill task failed on its old checker | `make formal` |
 | Mutants of `dv/mutants/mutants.tsv` | no survivor, at most two waived | 47 killed, 2 proved equivalent, 1 waived, 0 survived, of 50 rows | `make mutants` |
-| Synthesis at 575 MHz, the four builds of the synthesis table in `doc/implementation.rst` | the stated clock met | default inference with the cache met with 12 ps to spare, the other three builds not run with the cache (earlier figures met) | `make synth` |
-| Layout at 575 MHz unit by unit, both corners, routed netlists equal to their RTL | every net routed, no router DRC violation, no negative slack | not passed: the index unit keeps router DRC violations at its RAM macros and misses setup at `ready_valid_o`, the training index unit misses setup there, and the whole builds are not laid out | `make pnr` |
-| Gate-level run from X of the synthesized reduced builds | one top-level test passes, every control output known after reset | pass, no X on any control output after reset, with the model at version 1.1 | `make signoff-gls` |
-| Equivalence of netlist and RTL | each netlist proved equal to its RTL | every routed unit netlist proved, the whole builds not proved | `make pnr`, `make signoff` |
+| Synthesis at 575 MHz, the four shipped builds of default and reduced size | the stated clock met | met: default inference with 33 ps to spare, default training 38 ps, reduced inference 14 ps, reduced training 0 ps | `make synth`, `make synth SYNTH_TOP=cur_build_<build>` |
+| Layout at 575 MHz unit by unit, both reduced builds, both corners, routed netlists equal to their RTL | every net routed, no router DRC violation, no negative slack, every proof complete | every unit routed with no violation and no negative slack, all proved but the two register blocks, whose proofs ended with no answer | `make pnr`, `make pnr-report` |
+| Gate-level run from X of the synthesized reduced builds | the tests pass, every control output known after reset | pass: `gls_forward` and `gls_cache` on the reduced inference build, `gls_train` on the reduced training build, no X on any control output after reset | `make signoff-gls` |
+| Equivalence of netlist and RTL | each netlist proved equal to its RTL | every routed unit netlist proved but `regs` and `train_regs` (no answer), the whole builds not proved | `make pnr`, `make signoff` |
 
 ## Known issues
 
@@ -181,13 +181,12 @@ These tests are listed in `dv/tests/known_issues.txt`, so they run and report bu
 
 These are limits of the design and of its checks:
 
-- `make pnr` does not pass, because neither index unit has passed a layout, and neither has been laid out since its output `ready_valid_o` was registered.
+- `make pnr-report` fails on both reduced builds, because the equivalence proofs of the register blocks (`regs` and `train_regs`) end with no answer after about 2,600 s, the 32 bits of the read data capture without reset left open. Every other unit passes.
 - The whole reduced builds have not been laid out, and unit figures predict no whole-build layout, because each unit alone is timed with port budgets on every port.
 - The synthesized whole builds have not been proved equal to the RTL, because the equivalence checker gave no answer on them.
-- Only the default inference build has been synthesized with the cache, because the other runs would not have ended in the time left.
+- The reduced training build meets the clock in synthesis with no margin (0 ps), and the Adagrad control and the whole row path miss their unit estimates by 18 ps and 16 ps, in the FP adder and multiplier that every unit shares. Their layouts meet the clock, and faster FP units cost the default inference build 88 ps.
 - A build with a cache adds four cycles to the idle latency (32 against 28 cycles), even with the cache disabled, because every read and beat passes the cache's registers.
-- The cache's path from RID to RREADY, through a 256-way select of flops, has not been synthesized.
-- The snoop acknowledge is combinational through each cache into the write port's join, and the default training build with the join has not been synthesized.
+- The cache's RREADY at a row port depends combinationally on RVALID and RID, through a 256-way select of flops. AXI allows it, and synthesis and the cache unit's layout met it within the port budgets, but it leaves a combinational path from the memory side's RID to its RREADY that the system around the block must time.
 - The cache's stale fill, replacement of a valid way and lookup with every way taken are proved only on a cache of 8 lines in 2 sets, because the 256-line tasks stop at a depth of 14 cycles (`doc/formal.rst`).
 - The Murphi model of the line states has one set of two ways and leaves out the pseudo-LRU order, the counters, the enable, reset and overlapping writes, to keep its run within five minutes (`doc/models.rst`).
 - The formal proofs are bounded at 9 to 20 cycles, because unbounded proofs of the merge unit and the hazard table did not converge within minutes.
