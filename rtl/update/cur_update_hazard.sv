@@ -335,6 +335,10 @@ module cur_update_hazard #(
 
   a_stage_full_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stage_full |-> !stage_go);
+
+  a_hash_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid_i |-> hash_of(in_index_i) == entry_of(in_index_i));
 `endif
 
 endmodule
