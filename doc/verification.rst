@@ -22,31 +22,40 @@ fail CI. The tools that run each step, and their versions, are listed in Tools.
    * - Cores
      - Wall time
      - Processor time (user and system)
+     - Result
      - Command
    * - 8
-     - 14 min 14 s
-     - 87 min (5,012 s user, 202 s system)
+     - 43 min 38 s
+     - 271 min (15,862 s user, 385 s system)
+     - 135 passed, 0 failed
      - ``/usr/bin/time -v bash .ci/run``
    * - 2
-     - 45 min 25 s
-     - 89 min (5,134 s user, 207 s system)
+     - not ended within 100 min, stopped there
+     - not measured
+     - lint, elaboration and mutants done, the rest unfinished
      - ``taskset -c 0,1 /usr/bin/time -v bash .ci/run``
 
-Both were measured on a fresh clone with an empty ``HOME``, on the tree of release 1.0, before
-the hot-row cache. The 2-core run lacked only the cycle watchdog of the three update
-arithmetic testbenches. Both ended with 111 passed, 0 failed. The cache made every simulation
-of a build with cache lines slower, even with the cache disabled (see Implementation, Hot-row
-cache line state, for the time after the line state was reworked), and adds 15 top-level
-tests, a unit test, three proof tasks and four coverage runs. ``.ci/run`` now takes longer than
-the half hour it aims at. No complete run of ``.ci/run`` on this tree has been timed to its
-end. One run on 8 cores, started on a fresh clone with an empty ``HOME`` while synthesis and
-other simulations loaded the machine, finished lint and elaboration after 18 minutes, the tests and proofs after 68 minutes and coverage after 80 minutes. The
-coverage stage now runs three simulations at a time on 8 cores.
+The 8-core run was made on a fresh clone of this tree with an empty ``HOME`` and nothing else
+running. Its stages ended after these wall times: lint and elaboration 642 s, tests 1,948 s,
+mutants 1,959 s, formal proofs and coverage 2,601 s each. The formal stage runs two proofs at a
+time on 8 cores and took 3,765 s of processor time for its 23 tasks, of which the seven cache
+tasks took 1,558 s, so formal and coverage set the wall time.
 
-On two cores every stage of ``.ci/run`` got one job, so the test stage ran its simulations one at
-a time and could end alone on one core while the other idled. The tests and the mutants now
-run two at a time there. The simulator options of the test stage were measured on one test,
-and none of them was taken (see Tools, Which tool runs each step). No run of ``.ci/run`` was timed after these changes.
+The 2-core run was made on a fresh clone with an empty ``HOME`` of a slightly earlier tree,
+without the unpack unit's registered line size, the hot workload test's own memory streams and
+the hazard table's hash check, while layouts and synthesis ran on the other six cores. It was
+stopped when it reached 100 minutes. Lint and elaboration had ended after 39 min 37 s and the
+mutants had ended (47 killed, 2 proved equivalent, 1 waived, 0 survived). The tests had finished
+43 of their 133 entries, about 78% of their time in ``dv/tests/run_times.txt``, the formal stage 7
+of its 23 tasks, and coverage had built both of its simulations and finished 6 of its 44 runs.
+With 271 minutes of processor time, ``.ci/run`` needs at least 135 minutes on two cores, so it
+does not end within the 100 minutes that it must, and the 8-core run misses its aim of 30
+minutes.
+
+Before the hot-row cache, on the tree of release 1.0, ``.ci/run`` took 14 min 14 s on 8 cores and
+45 min 25 s on 2 (87 and 89 minutes of processor time), with 111 passed, 0 failed. Since then
+the cache added 15 top-level tests, a unit test, seven proof tasks and coverage runs, and the
+coverage builds are compiled at -O1.
 
 Coverage
 ========
@@ -168,11 +177,8 @@ The proofs, their sizes, depths and times are described in Formal proofs, and th
 models of the ordering and of the cache line states in Ordering models. ``make model`` runs the
 models outside CI.
 
-In the run of ``.ci/run`` behind the measured results, the cache's fill task failed, because its
-checker expected a stale fill's line to be invalid one cycle after the fill, where the cache
-now leaves it valid until its snoop's state change two cycles after the acknowledge. The
-checker now looks three cycles after the fill, and the fill and cover tasks then passed when
-run alone.
+In the 8-core run of ``.ci/run`` above, all 23 tasks passed at depths of 9 to 20 cycles, among
+them the cache's fill task on its checker that looks three cycles after a stale fill.
 
 Hot-row cache tests
 ===================

@@ -141,14 +141,14 @@ figures are in `doc/implementation.rst`.
 | Target 1: FP16 rows, D = 64, bags of 1 to 160, 400-cycle memory, C = 16 | at least 90% of read-port beat slots | 94% | `target_beat_slots` |
 | Target 1 workload at C = 64, 256, 1,024 and 4,096 | at least 90% | 99%, 99%, 99%, 99% | `target1_c64`, `target1_c256`, `target1_c1024`, `target1_c4096` |
 | Target 1 workload with 64-bit indices and FP32 weights, C = 16 and 256 | at least 90% of index-port beat slots | 100%, 100% | `target1_index64`, `target1_index64_c256` |
-| Target 2: 2,048 bags of 1 to 40 plus one of 65,536, C = 256 | at most 1.2 x (row beats / 4) + 2,000 = 131,585 cycles | 110,232 cycles | `target_long_bag` |
-| Target 2 workload at C = 16 | at most 130,240 cycles | 109,086 cycles | `target2_c16` |
+| Target 2: 2,048 bags of 1 to 40 plus one of 65,536, C = 256 | at most 1.2 x (row beats / 4) + 2,000 = 131,585 cycles | 110,166 cycles | `target_long_bag` |
+| Target 2 workload at C = 16 | at most 130,240 cycles | 109,056 cycles | `target2_c16` |
 | Target 3: idle engine, one-row bag, D = 64, FP32 output | at most 40 cycles | 32 cycles | `target_idle_latency` |
 | Training variant, the same case to the first AW of the pooled row | no target | 36 cycles | `train_idle_latency` |
 | Round-robin over a port's reducers, one reducer with two thirds of the chunks | at least 90% | 98% (reduced build 97%) | `round_robin_ports` |
 | Three reducers and four ports, one-beat FP32 rows, 800-cycle memory: reads on each port | at least 7,541 of 60,335 | 11,211, 18,997, 18,891, 11,236 | `three_reducer_ports` |
 | The same run: read-port beat slots against 32% allowed by each reducer's ports | at least 25% | 25% | `three_reducer_ports` |
-| Backward read-modify-writes in flight, distinct rows, 400-cycle memory | at least 64 | 154 | `bwd_inflight` |
+| Backward read-modify-writes in flight, distinct rows, 400-cycle memory | at least 64 | 152 | `bwd_inflight` |
 | Target 1 with the hot-row cache enabled, a table of 10^6 rows | at least 90%, hit rate below 1% | 94%, hit rate under 0.1% | `target1_cache` |
 | Target 2 with the cache enabled, a table of 10^6 rows | at most 131,784 cycles, hit rate below 1% | 110,348 cycles, hit rate under 0.1% | `target2_cache` |
 | Target 3 with the cache enabled | at most 40 cycles | 32 cycles | `target3_cache` |
@@ -159,9 +159,10 @@ figures are in `doc/implementation.rst`.
 | Line and branch coverage of the RTL, the 44 runs of `dv/coverage/runs.txt` on the default and training builds | 90% each, every exclusion with a reason, and the test plan's cover points | 99.4% of lines, 98.6% of branches, 185 of 185 cover points, none waived | `make coverage` |
 | Lint, Verilator `-Wall` and slang, 15 builds | pass, every waiver with a reason | pass, 30 runs | `make lint` |
 | Latches, loops, undriven and multiply driven nets, 15 builds | none unintended | pass, 15 builds | `make elab` |
-| Unit and top-level tests | pass, apart from the listed known issues | 122 passed, 0 failed, and the 4 listed known issues `cache_hot_zipf`, `bwd_rate_sgd`, `bwd_queue_fill` and `bwd_rate_adagrad` failed | `make test` |
-| Formal proofs, bounded | pass, with each depth stated | 18 of 19 tasks passed at depths of 9 to 20 cycles, and the cache's fill task failed on its old checker | `make formal` |
+| Unit and top-level tests | pass, apart from the listed known issues | 130 passed, 0 failed, and the 4 listed known issues `cache_hot_zipf`, `bwd_rate_sgd`, `bwd_queue_fill` and `bwd_rate_adagrad` failed | `make test` |
+| Formal proofs, bounded | pass, with each depth stated | 23 of 23 tasks passed at depths of 9 to 20 cycles | `make formal` |
 | Mutants of `dv/mutants/mutants.tsv` | no survivor, at most two waived | 47 killed, 2 proved equivalent, 1 waived, 0 survived, of 50 rows | `make mutants` |
+| Run time of `.ci/run` on a fresh clone with an empty `HOME` | about 30 min on 8 cores, at most 100 min on 2 | 43 min 38 s on 8 cores (271 min of processor time, 135 passed, 0 failed); on 2 cores not ended after 100 min, when it was stopped | `/usr/bin/time -v bash .ci/run`, `taskset -c 0,1 /usr/bin/time -v bash .ci/run` |
 | Synthesis at 575 MHz, the four shipped builds of default and reduced size | the stated clock met | met: default inference with 33 ps to spare, default training 38 ps, reduced inference 14 ps, reduced training 0 ps | `make synth`, `make synth SYNTH_TOP=cur_build_<build>` |
 | Layout at 575 MHz unit by unit, both reduced builds, both corners, routed netlists equal to their RTL | every net routed, no router DRC violation, no negative slack, every proof complete | every unit routed with no violation and no negative slack, all proved but the two register blocks, whose proofs ended with no answer | `make pnr`, `make pnr-report` |
 | Gate-level run from X of the synthesized reduced builds | the tests pass, every control output known after reset | pass: `gls_forward` and `gls_cache` on the reduced inference build, `gls_train` on the reduced training build, no X on any control output after reset | `make signoff-gls` |
@@ -193,7 +194,7 @@ These are limits of the design and of its checks:
 - The cache's four mutants are all in control logic, because the mutant script's classifier finds no data line in the cache.
 - Mutant m22 is waived, because it changes only the cycle in which a weighted chunk takes its slot, never a result or the order at a port, which rests on reading the code.
 - A coverage run stopped by the wall-clock limit leaves its simulator running, because `dv/coverage/sim.sh` starts it as a child and the limit stops only the script.
-- `.ci/run` takes longer than the half hour it aims at, because the cache slows every simulation of a build with cache lines, even with the cache disabled.
+- `.ci/run` takes 43 min 38 s on 8 cores (271 minutes of processor time), against its aim of 30 minutes, and does not end within the 100 minutes it must on two cores, because the cache's tests, proof tasks and coverage runs and the coverage builds at -O1 added processor time that no cut has yet taken back.
 - Several top-level cache checks are exact only on one-port builds, because the port that reads a row is not specified.
 - The cache unit testbench cannot see line state, so in random traffic a hit lost to a spurious miss passes unseen there.
 - Only `cache_train_snoop_backward` and `cache_train_snoop_forward` can show a stale fill of a miss sent before its lookup ended, because the other tests' row memories take a beat's data when the beat goes out.
