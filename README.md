@@ -204,3 +204,10 @@ These are limits of the design and of its checks:
 - With three reducers and four ports, reducer 0 takes about 18% more rows than the others and not twice as many, because the limit lies at its input, which has not been traced further.
 - In the largest builds the reducers' drain buffers and the merge unit's output buffer are kept in flops over 4,096 bits, because the next unit takes their head in the same cycle.
 - Unpacking an INT8 or INT4 row takes one cycle more than its lines need, because the beat that carries the scale and bias carries no line.
+- The line state's ring of queued hits holds a second copy of the set and way of each hit that the hit queue also holds (about 640 flops a port), because the line state and the data path keep their own queues.
+- Two simulation checkers of the cache cost run time in every cache build: the fill checker bound from `formal/cache_victim_props.sv` looks at every line and queued hit each cycle, and `dv/coverage/cover_cache_internal.sv` sweeps the line arrays, because both were written for the proofs and the coverage rather than for speed.
+- `cache_train_snoop_forward` reaches a write during a row read's lookup only once on the default training build at its seed (3 times on the reduced training build), because its window counts only writes before the AR, where the ports prove the lookup was running.
+- Mutant m25 is killed only by `weight_read_error`, because no other test reaches the state where the index unit's check of its registered ready report fails.
+- `rtl/post/cur_post.sv` stays at 88.8% of its branches under `make coverage`, because the coverage simulator counts no hit on the early returns of the FP16 and BF16 conversions whose values the tests produce, which was not looked into further.
+- The layouts with the thinnest margins are the index unit (WC setup +10.8 ps, after its hold margin of 20 ps) and the row path's control (WC hold +4.6 ps), because each unit is timed alone with port budgets on every port.
+- One of three runs of the Murphi model took 393 s on a loaded machine, over the five minutes the model is sized for, because its state count (1,477,371) grew with the early miss.
