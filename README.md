@@ -210,4 +210,4 @@ These are limits of the design and of its checks:
 - Mutant m25 is killed only by `weight_read_error`, because no other test reaches the state where the index unit's check of its registered ready report fails.
 - `rtl/post/cur_post.sv` stays at 88.8% of its branches under `make coverage`, because the coverage simulator counts no hit on the early returns of the FP16 and BF16 conversions whose values the tests produce, which was not looked into further.
 - The layouts with the thinnest margins are the index unit (WC setup +10.8 ps, after its hold margin of 20 ps) and the row path's control (WC hold +4.6 ps), because each unit is timed alone with port budgets on every port.
-- One of three runs of the Murphi model took 393 s on a loaded machine, over the five minutes the model is sized for, because its state count (1,477,371) grew with the early miss.
+- One of three runs of the Murphi model took 393 s on a loaded machine, over the five minutes the model is sized for, because it explores 1,477,371 states and the other work slowed it.
