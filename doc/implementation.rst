@@ -43,9 +43,10 @@ where that estimate meets the clock.
      - inside a row path lane's scale multiplier (``u_update.u_row.g_lanes[1].u_lanes.g_lane[3].u_scale``)
      - ``make synth SYNTH_TOP=cur_build_train_reduced``
 
-All four figures are from this tree's RTL, with the cache. The runs took 7 min 27 s (default
-inference), 20 min 56 s with a peak of 19 GB (default training), 2 min 48 s (reduced inference)
-and 8 min 15 s (reduced training) of wall time. No synthesis warning is reported. The reduced
+All four figures are from this tree's RTL, with the cache. The runs took 20 min 56 s with a peak
+of 19 GB (default training), 2 min 48 s (reduced inference) and 8 min 15 s (reduced training) of
+wall time. The default inference build took 7 min 27 s and 7.9 GB in a run before the unpack
+change below, and the time of its run after it was not recorded. No synthesis warning is reported. The reduced
 training build meets the clock with no margin, and three of the four latest paths lie in the FP
 multiplier's first two stages, which are the first place to look when a build misses.
 
