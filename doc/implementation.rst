@@ -1058,15 +1058,17 @@ every read and beat passes the cache's registers.
 A miss goes to memory at its first line that is not valid, while the lookup of its later lines
 goes on. The cache holds RREADY low for a beat of such a read until its lookup ends, taking the
 beat's ID straight from the port through a 256-way select of flops. That path from the port's
-RID to its RREADY has not been synthesized.
+RID to its RREADY is timed within the port budgets in the cache unit's layout (WC setup +273.6 ps
+for the unit) and in the synthesis of the whole builds, which met the clock. Inside a chip it
+still leaves a combinational path from the memory side's RID to its RREADY.
 
 The cache's snoop acknowledges a written burst in the cycle its last line is issued, two cycles
 before that line's state changes. This is safe because a read accepted after the acknowledge
 reads the line state four cycles later at the earliest. That margin is checked by a simulation
 assertion (``a_no_hit_after_snoop``) and by a bounded proof on a cache of 8 lines only (see
 Formal proofs, Hot-row cache). The acknowledge is combinational from the snoop request through
-each cache into the write port's join, and the default training build with the join has not
-been synthesized.
+each cache into the write port's join, and the training builds with the join met the clock in
+synthesis (see Synthesis).
 
 In the largest builds (32 lanes) each reducer's four-word drain buffer (4,324 bits) and the
 merge unit's four-word output buffer (4,792 bits) are kept in flops over 4,096 bits, because the
