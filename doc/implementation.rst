@@ -134,7 +134,9 @@ summary line of the synthesis log (``build/pnr/cur_unit_<unit>/synth/synth.log``
 by an earlier run, so the times hold the simulation and the reference model. Its times were
 taken on a machine loaded by other work (a load average of 33 to 40 on 8 cores), so each pair
 was run back to back. On a quiet machine the run took 32.2 s and 38.0 s of processor time before
-the change, and it has not been timed on a quiet machine after it.
+the change. On this tree and a quiet machine, three runs of ``make test TEST_ARGS="--no-unit
+--only sum_random_a --build default --jobs 1"`` after one that compiled the image took 13.9 s to
+15.7 s of wall time (median 14.3 s) and 18.8 s to 20.8 s of processor time (median 20.8 s).
 
 .. list-table::
    :header-rows: 1
