@@ -41,6 +41,13 @@ mutants 1,959 s, formal proofs and coverage 2,601 s each. The formal stage runs 
 time on 8 cores and took 3,765 s of processor time for its 23 tasks, of which the seven cache
 tasks took 1,558 s, so formal and coverage set the wall time.
 
+Of its 271 minutes of processor time, the test stage's 215 simulations took 7,411 s (124 min), the
+longest of them on the default training build (``same_row_release``, ``bwd_same_row``,
+``bwd_parked_full`` and ``cache_train_fwd_bwd_fwd``, each about 200 s), the formal proofs 3,765 s,
+the coverage builds 664 s and 808 s of wall time and their 44 runs 947 s, and the mutants' test
+runs 1,444 s. The simulations of the test stage are therefore where a cut for two cores has to
+start.
+
 The 2-core run was made on a fresh clone with an empty ``HOME`` of a slightly earlier tree,
 without the unpack unit's registered line size, the hot workload test's own memory streams and
 the hazard table's hash check, while layouts and synthesis ran on the other six cores. It was
