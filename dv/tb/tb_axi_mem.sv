@@ -119,7 +119,9 @@ module tb_axi_mem #(
     return keyed_draw({32'(RowPort), 16'(Port), 16'(kind)}, draws[kind]);
   endfunction
 
+  // Draw from low to high, from the keyed stream or from the simulator's own
   function automatic int unsigned draw_range(draw_t kind, int unsigned high, int unsigned low);
+    if (!keyed_timing) return $urandom_range(high, low);
     return low + int'(draw(kind) % (longint'(high) - low + 1));
   endfunction
 
@@ -205,8 +207,7 @@ module tb_axi_mem #(
         b.addr = ar_addr_i;
         b.len  = ar_len_i;
         b.beat = 0;
-        b.due  = cycle + (keyed_timing ? draw_range(DrawLatency, lat_max, lat_min) : latency()) +
-                 extra_latency(ar_addr_i);
+        b.due  = cycle + draw_range(DrawLatency, lat_max, lat_min) + extra_latency(ar_addr_i);
         b.taken = now;
         b.data.delete();
 
@@ -282,8 +283,7 @@ module tb_axi_mem #(
         if (pick.size() != 0 && !gap(r_gap)) begin
           int unsigned k;
           addr_t a;
-          k = pick[keyed_timing ? draw_range(DrawPick, pick.size() - 1, 0) :
-                                  $urandom_range(pick.size() - 1, 0)];
+          k = pick[draw_range(DrawPick, pick.size() - 1, 0)];
           a = beat_addr(reads[k].addr, reads[k].beat);
           cur_tag <= reads[k].tag;
           picked <= now;
@@ -336,15 +336,9 @@ module tb_axi_mem #(
           br.id = writes[0].id;
           br.resp = err ? 2'b10 : 2'b00;
           br.tag = next_write;
-          if (keyed_timing) begin
-            br.due = cycle + draw_range(DrawWrite, 20, 1);
-            br.with_response = draw_range(DrawWrite, 1, 0) == 1;
-            br.visible = cycle + draw_range(DrawWrite, br.due - cycle, 0);
-          end else begin
-            br.due = cycle + $urandom_range(20, 1);
-            br.with_response = $urandom_range(1, 0) == 1;
-            br.visible = cycle + $urandom_range(br.due - cycle, 0);
-          end
+          br.due = cycle + draw_range(DrawWrite, 20, 1);
+          br.with_response = draw_range(DrawWrite, 1, 0) == 1;
+          br.visible = cycle + draw_range(DrawWrite, br.due - cycle, 0);
           next_write++;
           bresps.push_back(br);
           void'(writes.pop_front());

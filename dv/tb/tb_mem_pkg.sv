@@ -163,10 +163,6 @@ package tb_mem_pkg;
     return 2'b00;
   endfunction
 
-  function automatic int unsigned latency();
-    return $urandom_range(lat_max, lat_min);
-  endfunction
-
   // Mix 64 bits (the splitmix64 finaliser)
   function automatic longint unsigned mix(longint unsigned value);
     longint unsigned z;
