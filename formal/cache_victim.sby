@@ -13,7 +13,10 @@ cover: depth 13
 vcd off
 
 [engines]
-smtbmc bitwuzla
+# Keep smtbmc for the cover task, because btormc returns cover traces here that break the
+# assumptions when they are replayed
+fill: abc bmc3
+~fill: smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL --top cur_cache_victim_formal cur_pkg.sv cur_fifo.sv cur_ram_1p.sv cur_ram_1r1w.sv cur_cache_pin.sv cur_cache_lookup.sv cur_cache_state.sv cur_cache_snoop.sv cur_cache_data.sv cur_cache.sv cache_victim_props.sv
@@ -21,6 +24,8 @@ hierarchy -top cur_cache_victim_formal
 proc
 cutpoint w:u_cache.g_cache.u_data.ram_rdata
 prep -top cur_cache_victim_formal
+# Map the memories ahead of the model's own optimization, which then prunes them
+fill: memory_map -formal
 victim: chformal -assert -remove t:$check c:u_victim_props.a_victim_free %d c:u_victim_props.a_valid_by_fill %d c:u_victim_props.a_pin_limit %d
 fill: chformal -assert -remove t:$check c:u_fill_props.a_fill_aligned %d c:u_fill_props.a_stale_not_valid %d
 cover: chformal -assert -remove

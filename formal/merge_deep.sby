@@ -10,7 +10,8 @@ cover: depth 20
 
 [engines]
 deep: abc bmc3
-cover: smtbmc bitwuzla
+# Map the memories for btormc, because its traces of memory words could not be read back
+cover: btor --nomem btormc
 
 [script]
 read_slang -D FORMAL -D CUR_FORMAL_WINW=2 -G FormalWindow=4 -G Wrap=1 -G FormalDim=8 -G Narrow=1 -G Drainers=1 --top cur_merge_order_formal cur_pkg.sv cur_fifo.sv cur_ram_1p.sv cur_ram_1r1w.sv cur_rr_arb.sv cur_fp_add.sv cur_fp_max.sv cur_fp_lanes.sv cur_merge_store.sv cur_merge_proc.sv cur_merge.sv merge_order_props.sv

@@ -19,7 +19,8 @@ cover: depth 16
 
 [engines]
 ~cover: abc bmc3
-cover: smtbmc bitwuzla
+# Map the memories for btormc, because its traces of memory words could not be read back
+cover: btor --nomem btormc
 
 [script]
 read_slang -D FORMAL --top cur_split_credit_formal cur_pkg.sv cur_fifo.sv cur_ram_1r1w.sv cur_split_grant.sv cur_split.sv split_credit_props.sv
