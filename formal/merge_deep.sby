@@ -6,6 +6,8 @@ cover
 deep: mode bmc
 deep: depth 20
 cover: mode cover
+# Replay cover traces in simulation, which checks them against the assumptions
+cover: vcd_sim on
 cover: depth 20
 
 [engines]

@@ -18,6 +18,8 @@ token: depth 14
 credit: mode bmc
 credit: depth 16
 cover: mode cover
+# Replay cover traces in simulation, which checks them against the assumptions
+cover: vcd_sim on
 cover: depth 18
 
 [engines]

@@ -15,6 +15,8 @@ grant: depth 15
 slots: mode bmc
 slots: depth 16
 cover: mode cover
+# Replay cover traces in simulation, which checks them against the assumptions
+cover: vcd_sim on
 cover: depth 16
 
 [engines]
