@@ -187,6 +187,175 @@ models outside CI.
 In the 8-core run of ``.ci/run`` above, all 23 tasks passed at depths of 9 to 20 cycles, among
 them the cache's fill task on its checker that looks three cycles after a stale fill.
 
+Proof engines
+-------------
+
+Every task keeps its properties, its depth and its mode. Five tasks changed their engine, and
+the cache's bounded proofs changed the way their model is built:
+
+* The cover tasks of ``merge_order``, ``merge_deep``, ``split_credit`` and ``cache_small`` run
+  btormc on a model whose memories are mapped to registers (``btor --nomem btormc``).
+* The ``fill`` task of ``cache_victim`` runs abc ``bmc3``.
+* The bounded tasks of ``cache_small`` and the ``fill`` task of ``cache_victim`` map their
+  memories in the script (``memory_map -formal``), before the proof tool builds its model.
+  The model's own optimization then prunes the memory words. For ``cache_small fill`` the
+  model that abc reads shrinks from 59,528 to 11,416 latches, and it is built in about half
+  the time. The solver's time does not change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine before
+     - Engine after
+     - Before, CI run
+     - Before, rerun
+     - After
+   * - ``cache_small cover``
+     - ``smtbmc bitwuzla``
+     - ``btor --nomem btormc``
+     - 330 s
+     - 259 s
+     - 52 s
+   * - ``merge_deep cover``
+     - ``smtbmc bitwuzla``
+     - ``btor --nomem btormc``
+     - 301 s
+     - 276 s
+     - 44 s
+   * - ``merge_order cover``
+     - ``smtbmc bitwuzla``
+     - ``btor --nomem btormc``
+     - 170 s
+     - 171 s
+     - 22 s
+   * - ``split_credit cover``
+     - ``smtbmc bitwuzla``
+     - ``btor --nomem btormc``
+     - 136 s
+     - 143 s
+     - 19 s
+   * - ``cache_victim fill``
+     - ``smtbmc bitwuzla``
+     - ``abc bmc3``, memories mapped in the script
+     - 199 s
+     - 141 s
+     - 91 s
+   * - ``cache_small fill``
+     - ``abc bmc3``
+     - ``abc bmc3``, memories mapped in the script
+     - 319 s
+     - not run
+     - 310 s
+   * - ``cache_small snoop``
+     - ``abc bmc3``
+     - ``abc bmc3``, memories mapped in the script
+     - 171 s
+     - not run
+     - 128 s
+   * - ``cache_small victim``
+     - ``abc bmc3``
+     - ``abc bmc3``, memories mapped in the script
+     - 100 s
+     - not run
+     - 55 s
+   * - All 23 tasks
+     -
+     -
+     - 3,765 s
+     -
+     - 2,579 s
+   * - Command
+     -
+     -
+     - ``.ci/run``
+     - ``FORMAL_JOBS=2 FORMAL_TASKS="cache_small:cover merge_deep:cover cache_victim:fill
+       merge_order:cover split_credit:cover" bash formal/run.sh`` on the tree before the change
+     - ``make formal FORMAL_JOBS=2``
+
+The times are processor seconds as ``formal/run.sh`` reports them. The first column of times is
+the 8-core CI run above. The other two were run on a machine shared with other work, whose load
+fell from about 20 to 11 jobs on 8 cores during the runs. The run after the change passed all 23
+tasks in 2,568 s of processor time and 37 min 15 s of wall time, and its two jobs ended 5 s
+apart. The cover tasks of ``merge_order``, ``merge_deep`` and ``split_credit`` were then run
+again with ``vcd_sim on`` (``FORMAL_JOBS=1 FORMAL_TASKS="merge_order:cover merge_deep:cover
+split_credit:cover" bash formal/run.sh``), and their figures and the total come from that run.
+The replay added 12 s to ``merge_deep cover``. The rerun before the change followed, and its
+five tasks took 990 s against 228 s after the change. The tasks whose engine did not change took
+1,858 s in the run after the change against 2,039 s in the CI run, and a single task's time
+varied by up to a fifth (``split_credit slots`` took 78 s against 101 s). The gain of the three
+bounded ``cache_small`` tasks lies within that spread. Run back to back on the same design, the
+model scripts of ``cache_small fill`` took 69 s of processor time without the mapping and 37 s
+with it.
+
+Each cover trace of btormc is replayed in simulation and checked against the assumptions before
+the task passes, and a cover that is not reached fails the task. ``cache_small`` does this because
+its ``vcd`` is off, and the merge and split files set ``vcd_sim on`` for their cover tasks. On
+the 256-line cache (``cache_victim cover``) btormc returned a trace that broke the assumptions,
+with and without ``--nomem``, so that task stays on ``smtbmc`` with Bitwuzla. Without
+``--nomem`` the traces of the merge covers could not be read back.
+
+These engines were tried and are not used, because they were slower or could not finish a task
+within the processor time that its current engine took in the CI run above. The trials ran while
+the machine carried about 20 jobs on 8 cores, so an engine that came close may not be slower on
+a quiet machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine tried
+     - Result
+   * - ``merge_order token``, ``split_credit order``
+     - btormc, ``smtbmc`` with Yices
+     - stopped at the current engine's time, at step 9 of 14 and 9 of 11
+   * - ``split_credit order``
+     - abc ``bmc3`` with Glucose, CaDiCaL or Satoko (``-g``, ``-c``, ``-s``), or after
+       ``dc2``, ``&dc2`` or ``scorr``
+     - 18 to 34 s of solver time, against 12 s for plain ``bmc3``
+   * - ``hazard_own order``
+     - abc ``bmc3``, ``smtbmc`` with Yices
+     - both stopped at 45 s, against 38 s for Bitwuzla
+   * - ``cache_victim victim``
+     - abc ``bmc3``
+     - stopped at step 10 of 14 after 131 s, each step taking twice the last
+   * - ``cache_small cover``
+     - ``smtbmc`` with Yices
+     - step 11 after 166 s, where Bitwuzla reaches it within a minute
+   * - ``split_credit cover``
+     - ``smtbmc`` with Boolector
+     - 61 s, against 19 s for btormc
+
+Boolector was not tried on the bounded tasks, btormc not on the cache's bounded tasks, and
+``memory_map -formal`` not with ``smtbmc``. No task is a full proof, so abc ``pdr`` did not
+apply. ``multiclock`` is already off in every file.
+
+Deliberate test bugs on copies of the RTL in a build folder show that each changed engine and
+model still fails on a fault. These runs are not part of ``make formal``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug
+     - Task and engine
+     - Result
+   * - The snoop writes no way that is pending, so it never marks a drop
+       (``cur_cache_state``)
+     - ``cache_small fill``, abc ``bmc3`` with the memories mapped in the script
+     - fails at step 15 on ``a_stale_not_valid``
+   * - same
+     - ``cache_small snoop``, same
+     - fails at step 13 on ``a_no_hit_after_snoop``
+   * - Every beat of a burst fills the set of the burst's first line (``cur_cache_data``)
+     - ``cache_victim fill``, abc ``bmc3`` with the memories mapped in the script
+     - fails at step 12 on ``a_fill_aligned``
+   * - A fill ignores the drop mark of its line (``cur_cache_state``)
+     - ``cache_victim fill``, same
+     - passes, because no fill turns stale within 14 cycles at 256 lines
+   * - The grant unit never cancels a chunk of a stopped job (``cur_split_grant``)
+     - ``split_credit cover``, ``btor --nomem btormc``
+     - fails, with ``c_cancel`` and ``c_blocks_full`` not reached
+
 Hot-row cache tests
 ===================
 
