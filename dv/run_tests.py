@@ -65,7 +65,7 @@ def cache_dir():
 
 
 def load_times():
-    """Seconds of each earlier run, by test and build, to start the longest runs first."""
+    """Processor seconds of each earlier run, by test and build, to start the longest runs first."""
     times = {}
     if os.path.exists(TIMES):
         with open(TIMES) as f:
@@ -74,6 +74,56 @@ def load_times():
                 if len(fields) == 3 and not line.startswith("#"):
                     times[(fields[0], fields[1])] = float(fields[2])
     return times
+
+
+def write_times(path, measured, command):
+    with open(path, "w") as f:
+        f.write("# Processor seconds (user and system) of each run of the test stage, by test and build.\n"
+                f"# Written by {command}\n"
+                "# The runner starts the longest runs first. Columns: test, build, seconds.\n")
+        for name, build, seconds in sorted(measured):
+            f.write(f"{name} {build} {seconds:.0f}\n")
+
+
+def times_from_log(log_path, out_path):
+    """Write the times table from the result lines of a test log; return the number of bad lines."""
+    measured = []
+    bad = 0
+    with open(log_path) as f:
+        lines = f.read().splitlines()
+    for line in lines:
+        result = re.match(r"^(PASS|FAIL) (\S+): (.*)$", line)
+        if not result:
+            continue
+        name, rest = result.group(2), result.group(3)
+
+        # Take the unit scripts and the model check as one run each
+        if name.endswith("run.sh") or name == "model_selfcheck":
+            cpu = re.search(r"\((\d+) s, (\d+) s CPU", rest)
+            if cpu:
+                measured.append((name, "-", int(cpu.group(2))))
+            else:
+                print(f"no processor time: {line}")
+                bad += 1
+            continue
+
+        # Take each build of a top-level test
+        found = 0
+        for part in rest.split("; "):
+            run = re.match(r"^(\w+): .*?(\d+) s, (\d+) s CPU", part)
+            if run and run.group(1) in scenario.BUILDS:
+                measured.append((name, run.group(1), int(run.group(3))))
+                found += 1
+        if not found:
+            print(f"no processor time: {line}")
+            bad += 1
+    if not measured:
+        print(f"no result lines in {log_path}")
+        return 1
+    write_times(out_path, measured, "dv/run_tests.py --times-from-log "
+                f"{os.path.relpath(os.path.abspath(log_path), ROOT)}, from the test log of a full CI run.")
+    print(f"{len(measured)} runs written to {os.path.relpath(out_path, ROOT)}, {bad} result lines without a time")
+    return bad
 
 
 def run_command(cmd, log_path, env=None, cwd=ROOT, limit=WALL_LIMIT):
@@ -346,11 +396,17 @@ def main():
     parser.add_argument("--jobs", type=int, default=default_jobs(),
                         help="simulations at a time (default: the cores this process may use)")
     parser.add_argument("--write-times", metavar="FILE",
-                        help="write the wall time of every run to FILE, in the form of the times table")
+                        help="write the processor time of every run to FILE, in the form of the times table")
+    parser.add_argument("--times-from-log", metavar="LOG",
+                        help="write the times table (or --write-times FILE) from the result lines of a test log, "
+                             "and exit")
     parser.add_argument("--netlist", help="run the gate-level tests on this netlist instead of the RTL")
     parser.add_argument("--cells", nargs="*", default=[], help="cell models of a gate-level run")
     parser.add_argument("--record", help="write each top-level result to this JSON file")
     args = parser.parse_args()
+
+    if args.times_from_log:
+        return 1 if times_from_log(args.times_from_log, args.write_times or TIMES) else 0
 
     tests = [t for t in load_cases() if args.outside_ci or not t.get("outside_ci")]
 
@@ -479,11 +535,8 @@ def main():
     measured.sort(key=lambda x: -x[2])
     cpu_total = sum(x[3] for x in measured)
     if args.write_times:
-        with open(args.write_times, "w") as f:
-            f.write("# Wall seconds of each run of the test stage, written by dv/run_tests.py --write-times.\n"
-                    "# The runner starts the longest runs first. Columns: test, build, seconds.\n")
-            for name, build, seconds, _ in sorted(measured, key=lambda x: (x[0], x[1])):
-                f.write(f"{name} {build} {seconds:.0f}\n")
+        write_times(args.write_times, [(name, build, cpu) for name, build, _, cpu in measured],
+                    "dv/run_tests.py --write-times after a run of the test stage.")
     log(f"{len(measured)} runs in {wall:.0f} s, {cpu_total:.0f} s of CPU; longest:")
     for name, build, seconds, cpu in measured[:10]:
         log(f"  {seconds:6.0f} s {cpu:6.0f} s CPU  {name} {build}")
