@@ -11,6 +11,22 @@ jobs=${MUTANT_JOBS:-$(nproc)}
 root=$PWD
 work=$root/${MUTANT_WORK:-build/mutants}
 python=$root/build/venv/bin/python
+times=${MUTANT_TIMES:-${table%.tsv}_times.txt}
+
+# Write the start order from the kill times of a mutants log, and stop
+if [ -n "${MUTANT_TIMES_FROM:-}" ]; then
+  {
+    echo "# Seconds from start to kill of each mutant in a full run, longest first; the rows start in this order."
+    echo "# Written by MUTANT_TIMES_FROM=$MUTANT_TIMES_FROM bash dv/mutants/run.sh"
+    sed -n -E 's/^([a-z0-9]+): killed .* \(([0-9]+) s\)$/\2 \1/p' "$MUTANT_TIMES_FROM" | sort -k1,1nr -k2,2 |
+      awk '{ print $2, $1 }'
+  } > "$times"
+  rows=$(grep -vc '^#' "$times")
+  echo "mutants: $rows kill times written to $times"
+  [ "$rows" -gt 0 ]
+  exit
+fi
+
 sim=$(make -s -C "$root" print-sim)
 rm -rf "$work/results"
 mkdir -p "$work/results" "$work/bin"
@@ -135,12 +151,16 @@ run_equiv() {
   fi
 }
 
+# Start the rows with the longest recorded kill times first, and rows without one before them
+order=$(awk -F'\t' 'FILENAME == ARGV[1] { if ($0 !~ /^#/) { split($0, f, " "); seconds[f[1]] = f[2] }; next }
+  $1 !~ /^#/ && $1 != "id" && !seen[$1]++ { print ($1 in seconds ? seconds[$1] : 1000000), FNR, $1 }' \
+  <(cat "$times" 2>/dev/null) "$table" | sort -k1,1nr -k2,2n | cut -d' ' -f3)
+
 echo "mutants: the faults of $table, each applied to a copy of the RTL, $jobs at a time"
 running=0
 seen=" "
-while IFS=$'\t' read -r id unit file line kind operator old new test; do
-  case $id in \#* | id) continue ;; esac
-  case $seen in *" $id "*) continue ;; esac
+for id in $order; do
+  IFS=$'\t' read -r id unit file line kind operator old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table" | head -n 1)
   seen="$seen$id "
   if [ "$ids" != all ] && ! grep -qw "$id" <<< "$ids"; then
     continue
@@ -165,7 +185,7 @@ while IFS=$'\t' read -r id unit file line kind operator old new test; do
     run_one "$id" "$file" "$line" "$operator" "$old" "$new" "$test" < /dev/null &
   fi
   running=$((running + 1))
-done < "$table"
+done
 wait
 
 # Count the verdicts of this table's rows
