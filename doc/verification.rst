@@ -3,7 +3,7 @@ Verification
 ============
 
 ``make test`` is the test command. It runs the unit scripts and top-level tests together,
-longest first by ``dv/tests/run_times.txt``, one simulation per usable core, and compiles each
+longest first by the processor times in ``dv/tests/run_times.txt``, one simulation per usable core, and compiles each
 build once into ``build/dv/cache``. Each simulation ends at its testbench's cycle watchdog, and a
 wall-clock limit of 30 minutes (``CUR_WALL_LIMIT``) only catches a stalled simulator and fails
 the run.
@@ -11,10 +11,26 @@ the run.
 Continuous integration
 ======================
 
-``.ci/run`` installs the Python packages into ``build/venv``, runs lint, elab, test, formal,
-coverage and mutants side by side, each on a share of the cores, and ends with a line
-``N passed, N failed``. Tests listed in ``dv/tests/known_issues.txt`` run and report but do not
+``.ci/run`` installs the Python packages into ``build/venv`` and runs six stages (lint, elab,
+test, formal, coverage and mutants) from one pool of jobs, with one job for each core. A stage
+runs as many processes at a time as it holds jobs, so the stages together never run more
+processes than there are cores. Whenever a job is free, the longest waiting stage starts. It
+takes enough jobs to end by the time at which all stages would end if the cores shared the work
+evenly, but no more than are free, and the last stage to start takes every free job. With the
+present times every stage gets one job on two cores, so two stages run side by side until the
+last one ends. When a stage ends, its log and wall time are printed and its jobs go back to the
+pool. The run ends with a line ``N passed, N failed``, which counts each test of the test stage
+and each other stage. Tests listed in ``dv/tests/known_issues.txt`` run and report but do not
 fail CI. The tools that run each step, and their versions, are listed in Tools.
+
+The stages are ranked by their processor times in the last full run, which are set in
+``.ci/run``. Inside a stage, the test runs and the mutants also start longest first. The test
+runs are ranked by ``dv/tests/run_times.txt``, which ``dv/run_tests.py --times-from-log
+build/ci/test.log`` writes from the test log of a full run, and the mutants by the kill times in
+``dv/mutants/mutants_times.txt``, which ``MUTANT_TIMES_FROM=build/ci/mutants.log bash
+dv/mutants/run.sh`` writes. You should refresh all three after a change that moves a stage's
+time by much. Note that the coverage stage builds its two simulations side by side even with one
+job, so for the length of its builds it runs one process more than it holds.
 
 .. list-table::
    :header-rows: 1
