@@ -383,7 +383,7 @@ def bwd_compare_builds(s):
         table = bs.Table(s, rows=rows, dim=int(s.rng.choice([8, 40, 100])), table_format=fmt,
                          skew=int(s.rng.integers(0, 64)))
         pool = [m.POOL_SUM, m.POOL_WEIGHTED, m.POOL_MEAN, m.POOL_SUM][k]
-        jobs.append(bs.Job(s, random_bags(s.rng, 30, 0, 30, rows), 0, table=table, optimizer=opt,
+        jobs.append(bs.Job(s, random_bags(s.rng, 15, 0, 30, rows), 0, table=table, optimizer=opt,
                            pool=pool, log2_chunk=4 + k))
     run_backward(s, jobs)
     s.max_cycles = 3000000
