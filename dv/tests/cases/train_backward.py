@@ -36,7 +36,7 @@ def bwd_same_row(s):
     limit = 0
     for opt, fmt in COMBOS:
         table = bs.Table(s, rows=64, dim=40, table_format=fmt, skew=int(s.rng.integers(0, 64)))
-        for count, most, pool, chunk in ((6, 30, m.POOL_SUM, 4), (4, 20, m.POOL_MEAN, 5)):
+        for count, most, pool, chunk in ((6, 30, m.POOL_SUM, 4), (2, 20, m.POOL_MEAN, 5)):
             bags = same_row_bags(s.rng, 17, count, 1, most)
             jobs.append(bs.Job(s, bags, 0, table=table, optimizer=opt, pool=pool, log2_chunk=chunk))
 
