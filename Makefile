@@ -45,9 +45,11 @@ lint-verilator:
 lint-slang:
 	@$(MAKE) -s -j$(CHECK_JOBS) $(addprefix lint-slang-,$(ALL_BUILDS))
 
+# Lint at -O0, because Verilator's lint still converts the whole design to C++, and the
+# optimizations it then skips raise no warning but took about half of its time
 lint-verilator-%:
 	@echo "lint: verilator $*"
-	@verilator --lint-only -Wall --top-module cur_build_$* rtl/lint/waivers.vlt \
+	@verilator --lint-only -Wall -O0 --top-module cur_build_$* rtl/lint/waivers.vlt \
 	  -f $(call build_f,$*) syn/builds/cur_build_$*.sv
 
 lint-slang-%:

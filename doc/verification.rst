@@ -64,6 +64,83 @@ Before the hot-row cache, on the tree of release 1.0, ``.ci/run`` took 14 min 14
 the cache added 15 top-level tests, a unit test, seven proof tasks and coverage runs, and the
 coverage builds are compiled at -O1.
 
+Lint
+====
+
+``make lint`` runs Verilator with ``-Wall`` and slang on each of the 15 shipped builds.
+Verilator's lint converts the whole design to C++, as a simulation build does, and roughly half
+of its processor time went to optimizing that C++, which raises no warning. Verilator therefore
+lints at ``-O0``. Two probe modules with 21 deliberate faults of 16 warning rules (among them
+``UNOPTFLAT``, ``LATCH``, ``MULTIDRIVEN``, ``ALWCOMBORDER``, ``WIDTHTRUNC`` and
+``CASEINCOMPLETE``) gave the same warnings at ``-O0`` as at the default level. The probes are
+not kept in the tree. Every build passes at ``-O0`` without a warning.
+
+No single construct sets the lint time. In the stage times that ``--stats`` gives for the
+``twelve_reducers`` build, the scheduling of the NBA region, the output and the data-flow graph
+synthesis took the largest shares, and the time grows with the ports, reducers and lanes of a build. Note
+that in the CI log a Verilator report follows whichever build ended last, not the build named
+on the line above it, because the builds are linted side by side.
+
+Each build's Verilator lint took these processor times (user and system) under
+``/usr/bin/time``, with the command of ``make lint-verilator-<build>`` at the default level and
+at ``-O0``, one after the other on a machine loaded by other work. The first five builds were
+run at the default level a few minutes ahead of their ``-O0`` runs, and the rest in pairs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Default level
+     - ``-O0``
+   * - ``default``
+     - 33 s
+     - 19 s
+   * - ``reduced``
+     - 9 s
+     - 6 s
+   * - ``smallest``
+     - 7 s
+     - 5 s
+   * - ``largest``
+     - 110 s
+     - 55 s
+   * - ``two_ports``
+     - 34 s
+     - 18 s
+   * - ``two_reducers``
+     - 17 s
+     - 9 s
+   * - ``three_reducers``
+     - 21 s
+     - 11 s
+   * - ``twelve_reducers``
+     - 50 s
+     - 22 s
+   * - ``sixteen_reducers``
+     - 36 s
+     - 19 s
+   * - ``reads64``
+     - 38 s
+     - 18 s
+   * - ``reads128``
+     - 35 s
+     - 18 s
+   * - ``train_default``
+     - 42 s
+     - 19 s
+   * - ``train_reduced``
+     - 15 s
+     - 8 s
+   * - ``train_smallest``
+     - 13 s
+     - 8 s
+   * - ``train_largest``
+     - 126 s
+     - 50 s
+   * - All 15
+     - 585 s
+     - 283 s
+
 Coverage
 ========
 
