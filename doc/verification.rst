@@ -151,10 +151,12 @@ run alone on the same coverage build), as a cheap set that hits all 7,096 lines,
 cover points that those runs hit. The 44 runs took 920 of the 2,723 s of simulation processor
 time of the full run. The header of ``runs.txt`` names the command that wrote it.
 
-The coverage builds are compiled at -O1 (``COV_OPT`` of ``dv/coverage/run.sh``), where they were
-compiled at -O0 before. Three long coverage runs on the default build (``target2_c16``,
-``cache_counter_identity`` and ``cache_pin_window``), with the compile of that build, took these
-processor times (user and system):
+The model's code in the coverage builds is compiled at -Og (``COV_OPT`` of
+``dv/coverage/run.sh``), the code that runs once at the start at -O0 and the simulator's runtime
+library at -O1. The builds were compiled at -O1 before, and at -O0 before that. Three long
+coverage runs on the default build (``target2_c16``, ``cache_counter_identity`` and
+``cache_pin_window``), with the compile of that build, took these processor times (user and
+system) when -O1 was chosen:
 
 .. list-table::
    :header-rows: 1
@@ -182,6 +184,56 @@ code that runs once at the start was compiled at -O0 in all three. The machine c
 of 20 to 40 on 8 cores, so these times are higher than on an idle machine, and ``target2_c16``
 took 656 s at -O0 against the 303 s that ``runs.txt`` gives. At -O0 that run was stopped by the
 wall-clock limit, and its time was read from its own log after it ended.
+
+The C++ compile sets the build time. For the default coverage build, Verilator's conversion
+took 41 s of processor time and the compile 624 s at -O1. Of the compile, 256 s went to the 36
+files of the unpack unit, whose byte buffer is one wide vector shifted by a variable byte count,
+115 s to the code that runs once at the start and 23 s to the runtime library. The same
+conversion was compiled at -O1 and at -Og, and each run was then made on both binaries, one
+after the other on a machine loaded by other work:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - -O1
+     - -Og
+   * - Compile of the default build
+     - 624 s
+     - 348 s
+   * - ``target2_c16``
+     - 146 s
+     - 177 s
+   * - ``target1_c4096``
+     - 30 s
+     - 34 s
+   * - ``cache_invalidate_start``
+     - 23 s
+     - 27 s
+   * - The three runs
+     - 199 s
+     - 238 s
+
+The conversion used the options of ``dv/coverage/run.sh`` with ``--cc --exe --main`` in place of
+``--binary``, and ``make -f Vtb_top.mk OPT_FAST=<level> OPT_SLOW=-O0 OPT_GLOBAL=-O1`` compiled it,
+with each compiler command timed by ``/usr/bin/time``. Each run's time is from the closing line
+of ``dv/run_tests.py``, started as ``make coverage`` starts it. Every run wrote the same
+``coverage.dat`` at both levels, byte for byte, and for ``target2_c16`` the summary counts 2,952
+of 3,404 lines, 1,008 of 1,258 branches and 32 of 160 cover points at both. At about a fifth
+more run time, -Og adds roughly 190 s to the 44 runs of ``runs.txt`` and saves about 280 s on the
+default build's compile.
+
+At -Og the training build took 56 s to convert and 461 s to compile, and ``train_random_sum``
+passed on it in 14 s. It was not compiled at -O1 on this tree, so its saving was not measured.
+``COV_RUNS=list COV_JOBS=1 /usr/bin/time bash dv/coverage/run.sh``, with ``regs_basic`` and
+``cache_invalidate_start`` in the list, built the default build at -Og and ran both in 418 s of
+processor time.
+
+GCC stays the compiler, because Clang 14 took 78 s at -O1 on the largest file of the model,
+without the precompiled header, where GCC took 30 s with it. The builds carry no debug
+information, so ``-fno-var-tracking`` changes nothing, and Verilator's makefile already
+compiles through a precompiled header. Other ``--output-split`` sizes and ``--x-assign``
+settings were not tried.
 
 The full run (``make coverage COV_ALL=1``) took 2,937 s on 8 cores shared with other work, and
 none of its 148 runs failed. ``cache_train_shared_state`` passed under the coverage simulator on the

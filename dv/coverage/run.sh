@@ -6,7 +6,7 @@ cd "$(dirname "$0")/../.."
 COV_DIR=${COV_DIR:-build/cov}
 COV_JOBS=${COV_JOBS:-$(nproc)}
 COV_RUNS=${COV_RUNS:-dv/coverage/runs.txt}
-COV_OPT=${COV_OPT:--O1}
+COV_OPT=${COV_OPT:--Og}
 PY=${PY:-python3}
 export COV_DIR
 
@@ -42,9 +42,9 @@ fi
 builds=$(printf '%s\n' "${runs[@]}" | awk '{print $2}' | sort -u)
 echo "coverage: ${#runs[@]} runs on the $(echo $builds | sed 's/ /, /g') builds, $COV_JOBS at a time"
 
-# Build one binary per build at -O1, which gave the least compile and run processor time of
-# -O0, -O1 and -O2 (see Verification, Coverage). The code that runs once at the start stays at
-# -O0, as in each of those builds, because it holds the largest generated files.
+# Build one binary per build. The model's code is compiled at -Og, which takes about half the
+# compile time of -O1 for a fifth more run time (see Verification, Coverage). The code that runs
+# once at the start stays at -O0 and the simulator's runtime library at -O1.
 build_one() {
   local b=$1
   local files=rtl/cur_sls_infer.f
@@ -62,7 +62,7 @@ build_one() {
   verilator --binary --timing --assert --coverage-line --coverage-user \
     --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
     --build-jobs "$2" --output-groups 0 \
-    -MAKEFLAGS "OPT_FAST=$COV_OPT OPT_SLOW=-O0 OPT_GLOBAL=$COV_OPT" \
+    -MAKEFLAGS "OPT_FAST=$COV_OPT OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
     --Mdir "$COV_DIR/$b/obj" -o sim --top-module tb_top $defines \
     -f "$files" -f dv/tb/tb.f $cover dv/coverage/cover_cache.sv \
     dv/coverage/cover_cache_internal.sv >"$COV_DIR/$b/build.log" 2>&1
