@@ -151,9 +151,10 @@ run alone on the same coverage build), as a cheap set that hits all 7,096 lines,
 cover points that those runs hit. The 44 runs took 920 of the 2,723 s of simulation processor
 time of the full run. The header of ``runs.txt`` names the command that wrote it.
 
-The model's code in the coverage builds is compiled at -Og (``COV_OPT`` of
-``dv/coverage/run.sh``), the code that runs once at the start at -O0 and the simulator's runtime
-library at -O1. The builds were compiled at -O1 before, and at -O0 before that. Three long
+The model's code is compiled at -Og in the default coverage build (``COV_OPT`` of
+``dv/coverage/run.sh``) and at -O1 in the training build (``COV_OPT_TRAIN``). The code that runs
+once at the start is compiled at -O0 and the simulator's runtime library at -O1. Both builds
+were compiled at -O1 before, and at -O0 before that. Three long
 coverage runs on the default build (``target2_c16``, ``cache_counter_identity`` and
 ``cache_pin_window``), with the compile of that build, took these processor times (user and
 system) when -O1 was chosen:
@@ -220,11 +221,15 @@ with each compiler command timed by ``/usr/bin/time``. Each run's time is from t
 of ``dv/run_tests.py``, started as ``make coverage`` starts it. Every run wrote the same
 ``coverage.dat`` at both levels, byte for byte, and for ``target2_c16`` the summary counts 2,952
 of 3,404 lines, 1,008 of 1,258 branches and 32 of 160 cover points at both. At about a fifth
-more run time, -Og adds roughly 190 s to the 44 runs of ``runs.txt`` and saves about 280 s on the
-default build's compile.
+more run time, -Og adds roughly 80 s to the 31 default runs of ``runs.txt`` (387 s) and saves
+about 280 s on the default build's compile.
 
-At -Og the training build took 56 s to convert and 461 s to compile, and ``train_random_sum``
-passed on it in 14 s. It was not compiled at -O1 on this tree, so its saving was not measured.
+The training build gains much less. Its conversion took 56 s, and the same conversion compiled
+in 564 s at -O1 and 519 s at -Og, one after the other with two jobs. Its 13 runs take 532 s
+in ``runs.txt``, so a fifth more run time would cost more than the compile saves, and the training build
+stays at -O1. The training runs were not timed at -Og, apart from ``train_random_sum``, which
+passed on that build in 14 s.
+
 ``COV_RUNS=list COV_JOBS=1 /usr/bin/time bash dv/coverage/run.sh``, with ``regs_basic`` and
 ``cache_invalidate_start`` in the list, built the default build at -Og and ran both in 418 s of
 processor time.

@@ -7,6 +7,7 @@ COV_DIR=${COV_DIR:-build/cov}
 COV_JOBS=${COV_JOBS:-$(nproc)}
 COV_RUNS=${COV_RUNS:-dv/coverage/runs.txt}
 COV_OPT=${COV_OPT:--Og}
+COV_OPT_TRAIN=${COV_OPT_TRAIN:--O1}
 PY=${PY:-python3}
 export COV_DIR
 
@@ -42,14 +43,16 @@ fi
 builds=$(printf '%s\n' "${runs[@]}" | awk '{print $2}' | sort -u)
 echo "coverage: ${#runs[@]} runs on the $(echo $builds | sed 's/ /, /g') builds, $COV_JOBS at a time"
 
-# Build one binary per build. The model's code is compiled at -Og, which takes about half the
-# compile time of -O1 for a fifth more run time (see Verification, Coverage). The code that runs
-# once at the start stays at -O0 and the simulator's runtime library at -O1.
+# Build one binary per build. The inference model's code is compiled at -Og, which takes about
+# half the compile time of -O1 for a fifth more run time, and the training model's at -O1, where
+# -Og saved too little compile time (see Verification, Coverage). The code that runs once at the
+# start stays at -O0 and the simulator's runtime library at -O1.
 build_one() {
   local b=$1
   local files=rtl/cur_sls_infer.f
   local defines=+define+CUR_CFG="${CONFIG[$b]}"
   local cover=dv/coverage/cover.sv
+  local opt=$COV_OPT
   mkdir -p "$COV_DIR/$b"
 
   # Pick the top of the variant
@@ -57,12 +60,13 @@ build_one() {
     files=rtl/cur_sls_train.f
     defines="$defines +define+CUR_TRAIN"
     cover=dv/coverage/cover_train.sv
+    opt=$COV_OPT_TRAIN
   fi
 
   verilator --binary --timing --assert --coverage-line --coverage-user \
     --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
     --build-jobs "$2" --output-groups 0 \
-    -MAKEFLAGS "OPT_FAST=$COV_OPT OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+    -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
     --Mdir "$COV_DIR/$b/obj" -o sim --top-module tb_top $defines \
     -f "$files" -f dv/tb/tb.f $cover dv/coverage/cover_cache.sv \
     dv/coverage/cover_cache_internal.sv >"$COV_DIR/$b/build.log" 2>&1
