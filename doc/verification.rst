@@ -80,6 +80,83 @@ Before the hot-row cache, on the tree of release 1.0, ``.ci/run`` took 14 min 14
 the cache added 15 top-level tests, a unit test, seven proof tasks and coverage runs, and the
 coverage builds are compiled at -O1.
 
+Lint
+====
+
+``make lint`` runs Verilator with ``-Wall`` and slang on each of the 15 shipped builds.
+Verilator's lint converts the whole design to C++, as a simulation build does, and roughly half
+of its processor time went to optimizing that C++, which raises no warning. Verilator therefore
+lints at ``-O0``. Two probe modules with 21 deliberate faults of 16 warning rules (among them
+``UNOPTFLAT``, ``LATCH``, ``MULTIDRIVEN``, ``ALWCOMBORDER``, ``WIDTHTRUNC`` and
+``CASEINCOMPLETE``) gave the same warnings at ``-O0`` as at the default level. The probes are
+not kept in the tree. Every build passes at ``-O0`` without a warning.
+
+No single construct sets the lint time. In the stage times that ``--stats`` gives for the
+``twelve_reducers`` build, the scheduling of the NBA region, the output and the data-flow graph
+synthesis took the largest shares, and the time grows with the ports, reducers and lanes of a build. Note
+that in the CI log a Verilator report follows whichever build ended last, not the build named
+on the line above it, because the builds are linted side by side.
+
+Each build's Verilator lint took these processor times (user and system) under
+``/usr/bin/time``, with the command of ``make lint-verilator-<build>`` at the default level and
+at ``-O0``, one after the other on a machine loaded by other work. The first five builds were
+run at the default level a few minutes ahead of their ``-O0`` runs, and the rest in pairs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Default level
+     - ``-O0``
+   * - ``default``
+     - 33 s
+     - 19 s
+   * - ``reduced``
+     - 9 s
+     - 6 s
+   * - ``smallest``
+     - 7 s
+     - 5 s
+   * - ``largest``
+     - 110 s
+     - 55 s
+   * - ``two_ports``
+     - 34 s
+     - 18 s
+   * - ``two_reducers``
+     - 17 s
+     - 9 s
+   * - ``three_reducers``
+     - 21 s
+     - 11 s
+   * - ``twelve_reducers``
+     - 50 s
+     - 22 s
+   * - ``sixteen_reducers``
+     - 36 s
+     - 19 s
+   * - ``reads64``
+     - 38 s
+     - 18 s
+   * - ``reads128``
+     - 35 s
+     - 18 s
+   * - ``train_default``
+     - 42 s
+     - 19 s
+   * - ``train_reduced``
+     - 15 s
+     - 8 s
+   * - ``train_smallest``
+     - 13 s
+     - 8 s
+   * - ``train_largest``
+     - 126 s
+     - 50 s
+   * - All 15
+     - 585 s
+     - 283 s
+
 Coverage
 ========
 
@@ -90,10 +167,13 @@ run alone on the same coverage build), as a cheap set that hits all 7,096 lines,
 cover points that those runs hit. The 44 runs took 920 of the 2,723 s of simulation processor
 time of the full run. The header of ``runs.txt`` names the command that wrote it.
 
-The coverage builds are compiled at -O1 (``COV_OPT`` of ``dv/coverage/run.sh``), where they were
-compiled at -O0 before. Three long coverage runs on the default build (``target2_c16``,
-``cache_counter_identity`` and ``cache_pin_window``), with the compile of that build, took these
-processor times (user and system):
+The model's code is compiled at -Og in the default coverage build (``COV_OPT`` of
+``dv/coverage/run.sh``) and at -O1 in the training build (``COV_OPT_TRAIN``). The code that runs
+once at the start is compiled at -O0 and the simulator's runtime library at -O1. Both builds
+were compiled at -O1 before, and at -O0 before that. Three long
+coverage runs on the default build (``target2_c16``, ``cache_counter_identity`` and
+``cache_pin_window``), with the compile of that build, took these processor times (user and
+system) when -O1 was chosen:
 
 .. list-table::
    :header-rows: 1
@@ -121,6 +201,60 @@ code that runs once at the start was compiled at -O0 in all three. The machine c
 of 20 to 40 on 8 cores, so these times are higher than on an idle machine, and ``target2_c16``
 took 656 s at -O0 against the 303 s that ``runs.txt`` gives. At -O0 that run was stopped by the
 wall-clock limit, and its time was read from its own log after it ended.
+
+The C++ compile sets the build time. For the default coverage build, Verilator's conversion
+took 41 s of processor time and the compile 624 s at -O1. Of the compile, 256 s went to the 36
+files of the unpack unit, whose byte buffer is one wide vector shifted by a variable byte count,
+115 s to the code that runs once at the start and 23 s to the runtime library. The same
+conversion was compiled at -O1 and at -Og, and each run was then made on both binaries, one
+after the other on a machine loaded by other work:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - -O1
+     - -Og
+   * - Compile of the default build
+     - 624 s
+     - 348 s
+   * - ``target2_c16``
+     - 146 s
+     - 177 s
+   * - ``target1_c4096``
+     - 30 s
+     - 34 s
+   * - ``cache_invalidate_start``
+     - 23 s
+     - 27 s
+   * - The three runs
+     - 199 s
+     - 238 s
+
+The conversion used the options of ``dv/coverage/run.sh`` with ``--cc --exe --main`` in place of
+``--binary``, and ``make -f Vtb_top.mk OPT_FAST=<level> OPT_SLOW=-O0 OPT_GLOBAL=-O1`` compiled it,
+with each compiler command timed by ``/usr/bin/time``. Each run's time is from the closing line
+of ``dv/run_tests.py``, started as ``make coverage`` starts it. Every run wrote the same
+``coverage.dat`` at both levels, byte for byte, and for ``target2_c16`` the summary counts 2,952
+of 3,404 lines, 1,008 of 1,258 branches and 32 of 160 cover points at both. At about a fifth
+more run time, -Og adds roughly 80 s to the 31 default runs of ``runs.txt`` (387 s) and saves
+about 280 s on the default build's compile.
+
+The training build gains much less. Its conversion took 56 s, and the same conversion compiled
+in 564 s at -O1 and 519 s at -Og, one after the other with two jobs. Its 13 runs take 532 s
+in ``runs.txt``, so a fifth more run time would cost more than the compile saves, and the training build
+stays at -O1. The training runs were not timed at -Og, apart from ``train_random_sum``, which
+passed on that build in 14 s.
+
+``COV_RUNS=list COV_JOBS=1 /usr/bin/time bash dv/coverage/run.sh``, with ``regs_basic`` and
+``cache_invalidate_start`` in the list, built the default build at -Og and ran both in 418 s of
+processor time.
+
+GCC stays the compiler, because Clang 14 took 78 s at -O1 on the largest file of the model,
+without the precompiled header, where GCC took 30 s with it. The builds carry no debug
+information, so ``-fno-var-tracking`` changes nothing, and Verilator's makefile already
+compiles through a precompiled header. Other ``--output-split`` sizes and ``--x-assign``
+settings were not tried.
 
 The full run (``make coverage COV_ALL=1``) took 2,937 s on 8 cores shared with other work, and
 none of its 148 runs failed. ``cache_train_shared_state`` passed under the coverage simulator on the
