@@ -129,9 +129,9 @@ Proof sizes and assumptions
      - D from 1 to 1,024 (every slot group size), C of 16 or 32, bags of up
        to 40 indices
    * - Kind
-     - bounded model check (abc ``bmc3``), depths below
-     - bounded model check (abc ``bmc3``), depth below
-     - bounded model check (abc ``bmc3``), depths below
+     - bounded model check (abc ``bmc3``) and covers (btormc), depths below
+     - bounded model check (abc ``bmc3``) and covers (btormc), depth below
+     - bounded model check (abc ``bmc3``) and covers (btormc), depths below
 
 The window is cut down. In the merge proof it has 16 entries and the
 admission count stays below 16, so the window never wraps and the unit sees
@@ -184,6 +184,12 @@ split a full window, all blocks reserved, a stop END in mid-bag, a group of
 eight slots, a cancel, a second job, a grant into a group that still holds an
 undrained chunk and a drain while two chunks hold one group), which shows that
 the assumptions leave those traces reachable.
+
+abc has no cover mode, so the cover tasks run btormc on a model whose memories
+are mapped to registers (``btor --nomem btormc``). Without ``--nomem`` the
+traces of the merge covers could not be read back. Each cover trace is replayed
+in simulation (``vcd_sim on``) and checked against the assumptions before the
+task passes, so a trace that breaks them fails the task.
 
 Simulation
 ==========
@@ -259,23 +265,24 @@ counts clock cycles from the release of reset.
    * - ``merge_order cover``
      - all merge covers
      - 18
-     - all reached (185 s)
+     - all reached (22 s)
    * - ``merge_deep cover``
      - a combine, a window wrap, a combine of combines
      - 20
-     - all reached (274 s)
+     - all reached (44 s)
    * - ``split_credit cover``
      - all split covers
      - 16
-     - all reached (129 s)
+     - all reached (19 s)
 
-The times of the ``merge_order`` tasks are wall-clock seconds with four tasks
-at a time, and the others are processor seconds. The cover tasks
-show how far the bounds reach. The first combine of two chunks ends at cycle
-9, so every merge task checks traces through combines. In the deep proof a
-window index is used a second time at cycle 13, and a combine at stack level 2
-whose operands are both combines ends at cycle 19, so its depth of 20 covers
-a window wrap and combines at two stack levels. Deeper stacks are checked by
+The times of the bounded ``merge_order`` tasks are wall-clock seconds with four
+tasks at a time, and the others are processor seconds. The cover times were
+measured on btormc, and Proof engines in Verification gives them beside those
+of the earlier engine. The cover tasks show how far the bounds reach. The first
+combine of two chunks ends at cycle 9, so every merge task checks traces
+through combines. In the deep proof a window index is used a second time at
+cycle 13, and a combine at stack level 2 whose operands are both combines ends
+at cycle 19, so its depth of 20 covers a window wrap and combines at two stack levels. Deeper stacks are checked by
 the same properties in simulation (the merge unit test reaches 20 entries).
 In the split proof a full window is reached at cycle 8 and all merge blocks at
 cycle 5, so both caps are met at their limit within the depth. A grant into a
@@ -515,8 +522,10 @@ number of read IDs, the longest burst and two narrowings as parameters. Two
      - free in every cycle
      - free at reset, then held
    * - Engine
-     - ``smtbmc`` with Bitwuzla
-     - abc ``bmc3`` for the proofs, ``smtbmc`` with Bitwuzla for the covers
+     - abc ``bmc3`` with the memories mapped in the script for the fill task,
+       ``smtbmc`` with Bitwuzla for the others
+     - abc ``bmc3`` with the memories mapped in the script for the proofs,
+       btormc (``btor --nomem btormc``) for the covers
 
 Within the depth of the 256-line tasks no fill was seen to turn stale, no valid
 way to be replaced and no lookup to find every way taken (see the results). The
@@ -628,19 +637,19 @@ Hot-row cache results
    * - ``cache_small fill``
      - ``a_fill_aligned``, ``a_stale_not_valid``
      - 16
-     - pass (353 s)
+     - pass (310 s)
    * - ``cache_small snoop``
      - ``a_no_hit_after_snoop``, ``a_cycle_room``
      - 16
-     - pass (205 s)
+     - pass (128 s)
    * - ``cache_small victim``
      - ``a_victim_free``, ``a_valid_by_fill``, ``a_pin_limit``
      - 15
-     - pass (115 s)
+     - pass (55 s)
    * - ``cache_small cover``
      - the eight cover points above
      - 16
-     - all reached by step 14 (202 s)
+     - all reached by step 14 (52 s)
    * - ``cache_victim victim``
      - ``a_victim_free``, ``a_valid_by_fill``, ``a_pin_limit``
      - 14
@@ -648,16 +657,19 @@ Hot-row cache results
    * - ``cache_victim fill``
      - ``a_fill_aligned``, ``a_stale_not_valid``
      - 14
-     - pass (200 s)
+     - pass (91 s)
    * - ``cache_victim cover``
      - ``c_dropped_fill``, ``c_fill``
      - 13
      - all reached (142 s)
 
 Every proof is bounded, and the depth counts clock cycles from the release of
-reset. The times are processor seconds as ``formal/run.sh`` reports them, with
-four tasks at a time on a machine shared with other work, where the wall-clock
-time was two to four times the processor time.
+reset. The times are processor seconds as ``formal/run.sh`` reports them. Those
+of ``cache_victim victim`` and ``cache_victim cover`` were measured with four
+tasks at a time on a machine shared with other work, where the wall-clock time
+was two to four times the processor time. The others were measured with the
+present engines and two tasks at a time, and Proof engines in Verification
+gives them beside the figures of the earlier engines.
 
 At 256 lines a lookup commits four cycles after the read is accepted and a
 fill reaches the line state two cycles after its beat, so the depth of 14
@@ -674,10 +686,17 @@ lookup that finds every way pinned or with a hit waiting (step 14) and with a
 lookup of a stale line by a read accepted in the cycle after the acknowledge
 (step 14). One more cycle had not finished after about five more minutes of
 processor time in any of the three proofs, so the depths stop there. The proofs
-use abc ``bmc3``. In a trial on the fill task side by side, ``smtbmc`` with
-Bitwuzla took nine minutes of wall-clock time for step 13 alone, while abc
-reached step 14 within a minute. The cover task uses ``smtbmc``, because abc
-has no cover mode.
+use abc ``bmc3``, and the script maps their memories (``memory_map -formal``)
+so that the model's own optimization prunes the memory words. In a trial on the
+fill task side by side, ``smtbmc`` with Bitwuzla took nine minutes of
+wall-clock time for step 13 alone, while abc reached step 14 within a minute.
+
+The cover task runs btormc, as the merge and split covers do. On the 256-line
+cache btormc returned a cover trace that broke the assumptions, with and
+without ``--nomem``, and ``cache_victim cover`` therefore stays on ``smtbmc``
+with Bitwuzla. Because every btormc trace is replayed in simulation and checked
+against the assumptions, such a trace fails its task instead of reaching a
+cover.
 
 Each bounded proof leaves out:
 
