@@ -282,8 +282,9 @@ of the earlier engine. The cover tasks show how far the bounds reach. The first
 combine of two chunks ends at cycle 9, so every merge task checks traces
 through combines. In the deep proof a window index is used a second time at
 cycle 13, and a combine at stack level 2 whose operands are both combines ends
-at cycle 19, so its depth of 20 covers a window wrap and combines at two stack levels. Deeper stacks are checked by
-the same properties in simulation (the merge unit test reaches 20 entries).
+at cycle 19, so its depth of 20 covers a window wrap and combines at two stack
+levels. Deeper stacks are checked by the same properties in simulation (the
+merge unit test reaches 20 entries).
 In the split proof a full window is reached at cycle 8 and all merge blocks at
 cycle 5, so both caps are met at their limit within the depth. A grant into a
 group that still holds an undrained chunk is first reached at cycle 13, and a
