@@ -354,13 +354,25 @@ class Scheduler:
                     self.warming.discard(item["group"])
                 self.cond.notify_all()
 
+    def allowed(self):
+        """Jobs allowed now: more when CI hands this stage the cores of a stage that ended."""
+        path = os.environ.get("CUR_JOBS_FILE")
+        if path:
+            try:
+                with open(path) as f:
+                    return max(self.jobs, int(f.read().strip()))
+            except (OSError, ValueError):
+                pass
+        return self.jobs
+
     def run(self):
         threads = []
         with self.cond:
             while self.pending or self.running:
-                item = self._next() if self.running < self.jobs else None
+                item = self._next() if self.running < self.allowed() else None
                 if item is None:
-                    self.cond.wait()
+                    # Look again after a while, because CI may raise the job count meanwhile
+                    self.cond.wait(timeout=10)
                     continue
                 self.pending.remove(item)
                 self.running += 1
