@@ -220,20 +220,22 @@ module cur_cache_fill_props #(
     return line >= snoop_i.line && line <= snoop_last;
   endfunction
 
+  logic                  ar_fire;
+  logic                  r_fire;
+  logic [ LineAddrW-1:0] ar_line;
+  logic                  beat_stale;
+
+  assign ar_fire = mem_req_o.ar_valid && mem_rsp_i.ar_ready;
+  assign r_fire  = mem_rsp_i.r_valid && mem_req_o.r_ready;
+  assign ar_line = mem_req_o.ar.addr[AddrW-1:6];
+
+`ifdef FORMAL
   // Each memory read: its first line, whether its AR left before the snoop in progress, and the
   // beats that a completed snoop or an invalidate has met since its AR left
   logic [ LineAddrW-1:0] base_q  [Ids];
   logic [       Ids-1:0] early_q;
   logic [BurstLines-1:0] stale_q [Ids];
   logic [     BeatW-1:0] beat_q  [Ids];
-  logic                  ar_fire;
-  logic                  r_fire;
-  logic [ LineAddrW-1:0] ar_line;
-
-  assign ar_fire = mem_req_o.ar_valid && mem_rsp_i.ar_ready;
-  assign r_fire  = mem_rsp_i.r_valid && mem_req_o.r_ready;
-  assign ar_line = mem_req_o.ar.addr[AddrW-1:6];
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       early_q <= '0;
@@ -266,6 +268,110 @@ module cur_cache_fill_props #(
     end
   end
 
+  assign beat_stale = stale_q[mem_rsp_i.r.id][beat_q[mem_rsp_i.r.id]];
+`else
+  // Each memory read: its first line, the first cycle whose snoops and invalidates can make it
+  // stale, and whether its AR left before the snoop in progress
+  logic   [LineAddrW-1:0] base_q   [Ids];
+  logic   [      Ids-1:0] early_q;
+  logic   [    BeatW-1:0] beat_q   [Ids];
+  longint                 since_q  [Ids];
+  longint                 cycle_q;
+  longint                 start_q;
+  longint                 invalidate_q;
+
+  // Completed snoops, each with the cycle of the latest snoop start up to it. A beat looks up
+  // the snoops completed since its read's AR, because a sweep of every line of every read in
+  // each cycle took about a third of the processor time of a training run.
+  localparam int unsigned LogDepth = 4096;
+
+  typedef struct {
+    longint               cycle;
+    longint               start;
+    logic [LineAddrW-1:0] first;
+    logic [LineAddrW-1:0] last;
+  } snoop_entry_t;
+
+  snoop_entry_t snoop_log_q[LogDepth];
+  longint       snoop_count_q;
+  logic         log_short;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_q       <= '0;
+      cycle_q       <= 0;
+      start_q       <= -1;
+      invalidate_q  <= -1;
+      snoop_count_q <= 0;
+      for (int i = 0; i < Ids; i++) begin
+        base_q[i]  <= '0;
+        beat_q[i]  <= '0;
+        since_q[i] <= 0;
+      end
+    end else begin
+      cycle_q <= cycle_q + 1;
+
+      // Note the events that make lines stale
+      if (snoop_start) begin
+        early_q <= '1;
+        start_q <= cycle_q;
+      end
+      if (cmd_i.invalidate) begin
+        invalidate_q <= cycle_q;
+      end
+      if (snooped) begin
+        snoop_log_q[snoop_count_q%LogDepth] <= '{
+            cycle: cycle_q,
+            start: snoop_start ? cycle_q : start_q,
+            first: snoop_i.line,
+            last: snoop_last
+        };
+        snoop_count_q <= snoop_count_q + 1;
+      end
+
+      // Start a read and count its beats
+      if (ar_fire) begin
+        base_q[mem_req_o.ar.id]  <= ar_line;
+        early_q[mem_req_o.ar.id] <= 1'b0;
+        since_q[mem_req_o.ar.id] <= cycle_q + 1;
+      end
+      if (r_fire) begin
+        beat_q[mem_rsp_i.r.id] <= mem_rsp_i.r.last ? '0 : beat_q[mem_rsp_i.r.id] + 1'b1;
+      end
+    end
+  end
+
+  // Look up the beat's line in the snoops completed since its read's AR, newest first
+  always_comb begin
+    longint               since;
+    longint               n;
+    logic [LineAddrW-1:0] line;
+    snoop_entry_t         entry;
+    beat_stale = 1'b0;
+    log_short  = 1'b0;
+    if (r_fire) begin
+      since = since_q[mem_rsp_i.r.id];
+      line = base_q[mem_rsp_i.r.id] + LineAddrW'(beat_q[mem_rsp_i.r.id]);
+      beat_stale = invalidate_q >= since;
+      n = snoop_count_q;
+      while (!beat_stale && n > 0) begin
+        if (snoop_count_q - n >= LogDepth) begin
+          log_short = 1'b1;
+          break;
+        end
+        entry = snoop_log_q[(n-1)%LogDepth];
+        if (entry.cycle < since) break;
+        beat_stale = entry.start >= since && line >= entry.first && line <= entry.last;
+        n--;
+      end
+    end
+  end
+
+  // Fail rather than miss a stale line when more snoops than the log holds met one read
+  a_log_depth :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !log_short);
+`endif
+
   // Follow each memory beat to the cycle its fill reaches the line state, two cycles on
   typedef struct packed {
     logic                 valid;
@@ -282,7 +388,7 @@ module cur_cache_fill_props #(
     beat_in.valid = r_fire;
     beat_in.id    = mem_rsp_i.r.id;
     beat_in.line  = base_q[mem_rsp_i.r.id] + LineAddrW'(beat_q[mem_rsp_i.r.id]);
-    beat_in.stale = stale_q[mem_rsp_i.r.id][beat_q[mem_rsp_i.r.id]];
+    beat_in.stale = beat_stale;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
