@@ -433,7 +433,11 @@ lines in every cycle.
 ``cur_cache_fill_props`` watches the memory side, the commands and the snoop
 port of ``cur_cache``, keeps for each memory read the beats that a completed
 snoop or an invalidate has met since its AR left, and follows each memory beat
-to the cycle in which its fill reaches the line state.
+to the cycle in which its fill reaches the line state. Bound into a simulation,
+it keeps the cycle of each read's AR and a log of the last 4,096 completed
+snoops instead, and looks up a beat's line in that log when the beat arrives.
+``a_log_depth`` fails a run in which one read meets more snoops than the log
+holds.
 ``cur_cache_snoop_props`` watches the read handshakes, the snoop port and the
 lookup's commits for one line, which the solver chooses and holds for the
 whole trace, so the proof covers every line.

@@ -64,6 +64,59 @@ Before the hot-row cache, on the tree of release 1.0, ``.ci/run`` took 14 min 14
 the cache added 15 top-level tests, a unit test, seven proof tasks and coverage runs, and the
 coverage builds are compiled at -O1.
 
+Checker cost in simulation
+--------------------------
+
+The simulator compiles a build's image during the first run of that build and keeps it in
+``build/dv/cache``, so the first run of each build, and the run of each mutant, takes more
+processor time than the runs after it. The checkers bound into every cache
+(``formal/cache_victim_props.sv``) add to both.
+
+``cur_cache_fill_props`` used to sweep every line of every outstanding memory read in each cycle,
+which is 256 reads of 64 lines in each cache. In simulation it now looks up each memory beat in a
+log of the snoops completed since the beat's read left, and the proofs keep the sweep. The table
+gives the processor time (user and system) of the simulator command that ``make test`` writes at
+the top of the run's ``sim.log``, run twice from an empty cache folder, for the tree before and
+after the change. Both trees ran at the same time on a machine shared with other jobs, where
+four runs of the tree before the change took 44 s to 64 s on their first run and 16 s to 22 s on
+their second, so a difference of a few seconds is noise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Before, first run
+     - Before, second run
+     - After, first run
+     - After, second run
+   * - ``sum_random_a``
+     - ``default``
+     - 44.3 s
+     - 16.1 s
+     - 31.7 s
+     - 19.9 s
+   * - ``bwd_random``
+     - ``train``
+     - 159.0 s
+     - 124.3 s
+     - 76.4 s
+     - 84.8 s
+
+The runs' inputs were written by ``make test TEST_ARGS="--no-unit --only sum_random_a --build
+default --jobs 1"`` and the same for ``bwd_random`` on ``train``. In another pair, the tree
+before the change took 63.7 s and 19.8 s on ``sum_random_a``, and the same tree without the fill
+checker took 37.1 s and 13.2 s. The shares of the other checkers and of the testbench's own
+monitors were not measured with enough repeats to tell them from the noise, and neither
+``target1_cache`` nor a coverage build was timed.
+
+The lookup gives the same stale bit as the sweep. A copy of the checker that keeps both forms
+and compares them at every memory beat ran the cache unit testbench (256 lines, all scenarios,
+4,000 reads, seed 1) and found them equal on 156,469 beats, 38,812 of them stale. With a
+deliberate test bug on a copy of the line state, in which a snoop or an invalidate does not mark
+a pending line drop, the same run found both forms equal on 155,734 beats and
+``a_stale_not_valid`` failed 1,739 times. Neither copy is part of the tree.
+
 Coverage
 ========
 
