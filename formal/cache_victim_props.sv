@@ -341,31 +341,32 @@ module cur_cache_fill_props #(
     end
   end
 
-  // Look up the beat's line in the snoops completed since its read's AR, newest first
-  always_comb begin
-    longint               since;
-    longint               n;
-    logic [LineAddrW-1:0] line;
-    snoop_entry_t         entry;
-    beat_stale = 1'b0;
-    log_short  = 1'b0;
-    if (r_fire) begin
-      since = since_q[mem_rsp_i.r.id];
-      line = base_q[mem_rsp_i.r.id] + LineAddrW'(beat_q[mem_rsp_i.r.id]);
-      beat_stale = invalidate_q >= since;
-      n = snoop_count_q;
-      while (!beat_stale && n > 0) begin
-        if (snoop_count_q - n >= LogDepth) begin
-          log_short = 1'b1;
-          break;
-        end
-        entry = snoop_log_q[(n-1)%LogDepth];
-        if (entry.cycle < since) break;
-        beat_stale = entry.start >= since && line >= entry.first && line <= entry.last;
-        n--;
+  // Look up a line in the snoops completed since a read's AR, newest first. The result is the
+  // stale bit and, above it, whether older snoops than the log holds would have to be read. It is
+  // a function in a continuous assignment, which wakes only on its arguments, because an
+  // always_comb that waited on the whole log made every run slower.
+  function automatic logic [1:0] look_up(longint since, logic [LineAddrW-1:0] line, longint count,
+                                         longint invalidated);
+    longint n;
+    longint k;
+    if (invalidated >= since) return 2'b01;
+    for (n = count; n > 0 && count - n < LogDepth; n--) begin
+      k = (n - 1) % LogDepth;
+      if (snoop_log_q[k].cycle < since) return 2'b00;
+      if (snoop_log_q[k].start >= since && line >= snoop_log_q[k].first &&
+          line <= snoop_log_q[k].last) begin
+        return 2'b01;
       end
     end
-  end
+    return {n > 0, 1'b0};
+  endfunction
+
+  assign {log_short, beat_stale} = r_fire ? look_up(
+      since_q[mem_rsp_i.r.id],
+      base_q[mem_rsp_i.r.id] + LineAddrW'(beat_q[mem_rsp_i.r.id]),
+      snoop_count_q,
+      invalidate_q
+  ) : 2'b00;
 
   // Fail rather than miss a stale line when more snoops than the log holds met one read
   a_log_depth :
