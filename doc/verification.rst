@@ -76,10 +76,10 @@ processor time than the runs after it. The checkers bound into every cache
 which is 256 reads of 64 lines in each cache. In simulation it now looks up each memory beat in a
 log of the snoops completed since the beat's read left, and the proofs keep the sweep. The table
 gives the processor time (user and system) of the simulator command that ``make test`` writes at
-the top of the run's ``sim.log``, run twice from an empty cache folder, for the tree before and
-after the change. Both trees ran at the same time on a machine shared with other jobs, where
-four runs of the tree before the change took 44 s to 64 s on their first run and 16 s to 22 s on
-their second, so a difference of a few seconds is noise.
+the top of the run's ``sim.log``, for the tree before and after the change. The first run of each
+pair starts from an empty cache folder, and the second reuses its image. Both trees ran at the
+same time on a machine shared with other jobs, where runs of the same tree and test varied by up
+to half, so a difference of a few seconds is noise.
 
 .. list-table::
    :header-rows: 1
@@ -92,23 +92,33 @@ their second, so a difference of a few seconds is noise.
      - After, second run
    * - ``sum_random_a``
      - ``default``
-     - 44.3 s
-     - 16.1 s
-     - 31.7 s
-     - 19.9 s
+     - 47.4 s
+     - 17.7 s
+     - 36.2 s
+     - 12.3 s
    * - ``bwd_random``
      - ``train``
-     - 159.0 s
-     - 124.3 s
-     - 76.4 s
-     - 84.8 s
+     - 115.7 s
+     - 100.5 s
+     - 76.1 s
+     - 29.3 s
 
 The runs' inputs were written by ``make test TEST_ARGS="--no-unit --only sum_random_a --build
-default --jobs 1"`` and the same for ``bwd_random`` on ``train``. In another pair, the tree
-before the change took 63.7 s and 19.8 s on ``sum_random_a``, and the same tree without the fill
-checker took 37.1 s and 13.2 s. The shares of the other checkers and of the testbench's own
-monitors were not measured with enough repeats to tell them from the noise, and neither
-``target1_cache`` nor a coverage build was timed.
+default --jobs 1"`` and the same for ``bwd_random`` on ``train``. A further pair of second runs of
+``sum_random_a`` took 18.0 s before and 15.2 s after. In another pair, the tree before the change
+took 63.7 s and 19.8 s on ``sum_random_a``, and the same tree without the fill checker took 37.1 s
+and 13.2 s. A first form of the lookup in an ``always_comb`` block, which waited on the whole log,
+took 4 s to 7 s more than the sweep in each of three pairs of second runs of ``sum_random_a``
+(and 40 s less in one pair and 25 s more in another on ``bwd_random``), and was dropped. The
+shares of the other checkers and of the testbench's own monitors were not measured with enough
+repeats to tell them from the noise, and neither ``target1_cache`` nor a coverage build was
+timed.
+
+The coverage builds compile the same form of the checker. The cache unit testbench (1,024 lines,
+all scenarios, 4,000 reads, seed 1), built by Verilator at -O1 with the checkers bound and
+without coverage, took 41.0 s and 48.6 s of processor time in two runs with the sweep and 3.7 s
+and 3.3 s with the lookup, with the same output. The unit testbench's own file list does not
+bind the checkers, so these builds used a copy of it.
 
 The lookup gives the same stale bit as the sweep. A copy of the checker that keeps both forms
 and compares them at every memory beat ran the cache unit testbench (256 lines, all scenarios,
@@ -116,6 +126,12 @@ and compares them at every memory beat ran the cache unit testbench (256 lines, 
 deliberate test bug on a copy of the line state, in which a snoop or an invalidate does not mark
 a pending line drop, the same run found both forms equal on 155,734 beats and
 ``a_stale_not_valid`` failed 1,739 times. Neither copy is part of the tree.
+
+The proofs still read the sweep, which only moved inside the file. After that move,
+``FORMAL_TASKS="cache_small:fill cache_victim:fill" bash formal/run.sh`` passed both tasks
+(depth 16 and 14, 338 s and 184 s of processor time). The move of the lookup into a function
+changed only the simulation form and was not followed by another proof. The other five tasks
+that read the file were not run again.
 
 Coverage
 ========
