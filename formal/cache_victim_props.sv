@@ -282,7 +282,7 @@ module cur_cache_fill_props #(
 
   // Completed snoops, each with the cycle of the latest snoop start up to it. A beat looks up
   // the snoops completed since its read's AR, because a sweep of every line of every read in
-  // each cycle took about a third of the processor time of a training run.
+  // each cycle took more than half of the processor time of a training run.
   localparam int unsigned LogDepth = 4096;
 
   typedef struct {
@@ -343,8 +343,9 @@ module cur_cache_fill_props #(
 
   // Look up a line in the snoops completed since a read's AR, newest first. The result is the
   // stale bit and, above it, whether older snoops than the log holds would have to be read. It is
-  // a function in a continuous assignment, which wakes only on its arguments, because an
-  // always_comb that waited on the whole log made every run slower.
+  // a function in a continuous assignment, because an always_comb that waited on the whole log
+  // made runs slower than the sweep. The assignment wakes only on its arguments, which is enough
+  // because every write to the log also changes the count.
   function automatic logic [1:0] look_up(longint since, logic [LineAddrW-1:0] line, longint count,
                                          longint invalidated);
     longint n;
