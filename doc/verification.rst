@@ -125,13 +125,14 @@ and compares them at every memory beat ran the cache unit testbench (256 lines, 
 4,000 reads, seed 1) and found them equal on 156,469 beats, 38,812 of them stale. With a
 deliberate test bug on a copy of the line state, in which a snoop or an invalidate does not mark
 a pending line drop, the same run found both forms equal on 155,734 beats and
-``a_stale_not_valid`` failed 1,739 times. Neither copy is part of the tree.
+``a_stale_not_valid`` failed 1,739 times. Neither copy is part of the tree. With the lookup,
+``sum_random_a`` and ``target1_cache`` on ``default`` and ``bwd_random`` and
+``cache_train_snoop_backward`` on ``train`` pass. The other top-level tests were not run.
 
-The proofs still read the sweep, which only moved inside the file. After that move,
-``FORMAL_TASKS="cache_small:fill cache_victim:fill" bash formal/run.sh`` passed both tasks
-(depth 16 and 14, 338 s and 184 s of processor time). The move of the lookup into a function
-changed only the simulation form and was not followed by another proof. The other five tasks
-that read the file were not run again.
+The proofs still read the sweep, which only moved inside the file. Every task that reads the
+file passed with ``FORMAL_TASKS="..." bash formal/run.sh``, the ``fill`` tasks of ``cache_small``
+and ``cache_victim`` (338 s and 184 s of processor time) before the lookup moved into a function,
+which changed only the simulation form, and the other five after it (1,055 s).
 
 Coverage
 ========
