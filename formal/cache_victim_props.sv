@@ -220,20 +220,22 @@ module cur_cache_fill_props #(
     return line >= snoop_i.line && line <= snoop_last;
   endfunction
 
+  logic                  ar_fire;
+  logic                  r_fire;
+  logic [ LineAddrW-1:0] ar_line;
+  logic                  beat_stale;
+
+  assign ar_fire = mem_req_o.ar_valid && mem_rsp_i.ar_ready;
+  assign r_fire  = mem_rsp_i.r_valid && mem_req_o.r_ready;
+  assign ar_line = mem_req_o.ar.addr[AddrW-1:6];
+
+`ifdef FORMAL
   // Each memory read: its first line, whether its AR left before the snoop in progress, and the
   // beats that a completed snoop or an invalidate has met since its AR left
   logic [ LineAddrW-1:0] base_q  [Ids];
   logic [       Ids-1:0] early_q;
   logic [BurstLines-1:0] stale_q [Ids];
   logic [     BeatW-1:0] beat_q  [Ids];
-  logic                  ar_fire;
-  logic                  r_fire;
-  logic [ LineAddrW-1:0] ar_line;
-
-  assign ar_fire = mem_req_o.ar_valid && mem_rsp_i.ar_ready;
-  assign r_fire  = mem_rsp_i.r_valid && mem_req_o.r_ready;
-  assign ar_line = mem_req_o.ar.addr[AddrW-1:6];
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       early_q <= '0;
@@ -266,6 +268,112 @@ module cur_cache_fill_props #(
     end
   end
 
+  assign beat_stale = stale_q[mem_rsp_i.r.id][beat_q[mem_rsp_i.r.id]];
+`else
+  // Each memory read: its first line, the first cycle whose snoops and invalidates can make it
+  // stale, and whether its AR left before the snoop in progress
+  logic   [LineAddrW-1:0] base_q   [Ids];
+  logic   [      Ids-1:0] early_q;
+  logic   [    BeatW-1:0] beat_q   [Ids];
+  longint                 since_q  [Ids];
+  longint                 cycle_q;
+  longint                 start_q;
+  longint                 invalidate_q;
+
+  // Completed snoops, each with the cycle of the latest snoop start up to it. A beat looks up
+  // the snoops completed since its read's AR, because a sweep of every line of every read in
+  // each cycle took more than half of the processor time of a training run.
+  localparam int unsigned LogDepth = 4096;
+
+  typedef struct {
+    longint               cycle;
+    longint               start;
+    logic [LineAddrW-1:0] first;
+    logic [LineAddrW-1:0] last;
+  } snoop_entry_t;
+
+  snoop_entry_t snoop_log_q[LogDepth];
+  longint       snoop_count_q;
+  logic         log_short;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_q       <= '0;
+      cycle_q       <= 0;
+      start_q       <= -1;
+      invalidate_q  <= -1;
+      snoop_count_q <= 0;
+      for (int i = 0; i < Ids; i++) begin
+        base_q[i]  <= '0;
+        beat_q[i]  <= '0;
+        since_q[i] <= 0;
+      end
+    end else begin
+      cycle_q <= cycle_q + 1;
+
+      // Note the events that make lines stale
+      if (snoop_start) begin
+        early_q <= '1;
+        start_q <= cycle_q;
+      end
+      if (cmd_i.invalidate) begin
+        invalidate_q <= cycle_q;
+      end
+      if (snooped) begin
+        snoop_log_q[snoop_count_q%LogDepth] <= '{
+            cycle: cycle_q,
+            start: snoop_start ? cycle_q : start_q,
+            first: snoop_i.line,
+            last: snoop_last
+        };
+        snoop_count_q <= snoop_count_q + 1;
+      end
+
+      // Start a read and count its beats
+      if (ar_fire) begin
+        base_q[mem_req_o.ar.id]  <= ar_line;
+        early_q[mem_req_o.ar.id] <= 1'b0;
+        since_q[mem_req_o.ar.id] <= cycle_q + 1;
+      end
+      if (r_fire) begin
+        beat_q[mem_rsp_i.r.id] <= mem_rsp_i.r.last ? '0 : beat_q[mem_rsp_i.r.id] + 1'b1;
+      end
+    end
+  end
+
+  // Look up a line in the snoops completed since a read's AR, newest first. The result is the
+  // stale bit and, above it, whether older snoops than the log holds would have to be read. It is
+  // a function in a continuous assignment, because an always_comb that waited on the whole log
+  // made runs slower than the sweep. The assignment wakes only on its arguments, which is enough
+  // because every write to the log also changes the count.
+  function automatic logic [1:0] look_up(longint since, logic [LineAddrW-1:0] line, longint count,
+                                         longint invalidated);
+    longint n;
+    longint k;
+    if (invalidated >= since) return 2'b01;
+    for (n = count; n > 0 && count - n < LogDepth; n--) begin
+      k = (n - 1) % LogDepth;
+      if (snoop_log_q[k].cycle < since) return 2'b00;
+      if (snoop_log_q[k].start >= since && line >= snoop_log_q[k].first &&
+          line <= snoop_log_q[k].last) begin
+        return 2'b01;
+      end
+    end
+    return {n > 0, 1'b0};
+  endfunction
+
+  assign {log_short, beat_stale} = r_fire ? look_up(
+      since_q[mem_rsp_i.r.id],
+      base_q[mem_rsp_i.r.id] + LineAddrW'(beat_q[mem_rsp_i.r.id]),
+      snoop_count_q,
+      invalidate_q
+  ) : 2'b00;
+
+  // Fail rather than miss a stale line when more snoops than the log holds met one read
+  a_log_depth :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !log_short);
+`endif
+
   // Follow each memory beat to the cycle its fill reaches the line state, two cycles on
   typedef struct packed {
     logic                 valid;
@@ -282,7 +390,7 @@ module cur_cache_fill_props #(
     beat_in.valid = r_fire;
     beat_in.id    = mem_rsp_i.r.id;
     beat_in.line  = base_q[mem_rsp_i.r.id] + LineAddrW'(beat_q[mem_rsp_i.r.id]);
-    beat_in.stale = stale_q[mem_rsp_i.r.id][beat_q[mem_rsp_i.r.id]];
+    beat_in.stale = beat_stale;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
