@@ -14,18 +14,19 @@ Continuous integration
 ``.ci/run`` installs the Python packages into ``build/venv`` and runs six stages (lint, elab,
 test, formal, coverage and mutants) from one pool of jobs, with one job for each core. A stage
 runs as many processes at a time as it holds jobs, so the stages together never run more
-processes than there are cores. Whenever a job is free, the longest waiting stage starts. It
-takes enough jobs to end by the time at which all stages would end if the cores shared the work
-evenly, but no more than are free, and the last stage to start takes every free job. With the
-present times every stage gets one job on two cores, so two stages run side by side until the
-last one ends. When a stage ends, its log and wall time are printed and its jobs go back to the
-pool. The run ends with a line ``N passed, N failed``, which counts each test of the test stage
-and each other stage. Tests listed in ``dv/tests/known_issues.txt`` run and report but do not
-fail CI. The tools that run each step, and their versions, are listed in Tools.
+processes than there are cores. The stages start in a fixed order whenever a job is free:
+formal, coverage, mutants, lint, elab and last the tests. Each takes enough jobs to end by the
+time at which all stages would end if the cores shared the work evenly, but no more than are
+free, and the test stage takes every free job. Once the tests run, each stage that ends hands
+its jobs to them (``build/ci/test.jobs``, which ``dv/run_tests.py`` reads again before it starts
+each run), because the tests are many short runs that can fill any core, where a proof or a
+coverage build holds its core to the end. When a stage ends, its log and wall time are printed.
+The run ends with a line ``N passed, N failed``, which counts each test of the test stage and
+each other stage. Tests listed in ``dv/tests/known_issues.txt`` run and report but do not fail
+CI. The tools that run each step, and their versions, are listed in Tools.
 
-The stages are ranked by their processor times in the last full run, which are set in
-``.ci/run``. Inside a stage, the test runs and the mutants also start longest first. The test
-runs are ranked by ``dv/tests/run_times.txt``, which ``dv/run_tests.py --times-from-log
+The processor times that size the stages' shares are set in ``.ci/run``. Inside a stage, the
+test runs and the mutants start longest first. The test runs are ranked by ``dv/tests/run_times.txt``, which ``dv/run_tests.py --times-from-log
 build/ci/test.log`` writes from the test log of a full run, and the mutants by the kill times in
 ``dv/mutants/mutants_times.txt``, which ``MUTANT_TIMES_FROM=build/ci/mutants.log bash
 dv/mutants/run.sh`` writes. You should refresh all three after a change that moves a stage's
