@@ -205,7 +205,12 @@ These are limits of the design and of its checks:
 - In the largest builds the reducers' drain buffers and the merge unit's output buffer are kept in flops over 4,096 bits, because the next unit takes their head in the same cycle.
 - Unpacking an INT8 or INT4 row takes one cycle more than its lines need, because the beat that carries the scale and bias carries no line.
 - The line state's ring of queued hits holds a second copy of the set and way of each hit that the hit queue also holds (about 640 flops a port), because the line state and the data path keep their own queues.
-- Two simulation checkers of the cache cost run time in every cache build: the fill checker bound from `formal/cache_victim_props.sv` looks at every line and queued hit each cycle, and `dv/coverage/cover_cache_internal.sv` sweeps the line arrays, because both were written for the proofs and the coverage rather than for speed.
+- `dv/coverage/cover_cache_internal.sv` still sweeps the cache's line arrays every cycle in the coverage builds, because only the fill checker was rewritten for simulation speed, and the other checkers' and monitors' shares of simulation time were not told apart from the noise of a loaded machine.
+- The fill checker's simulation form, a log of completed snoops, was compared with the per-line sweep it replaced in side-by-side runs, not proved equal, because the proofs keep the sweep. A read that meets more than 4,096 snoops fails `a_log_depth` rather than going unchecked.
+- The cover task of the 256-line cache stays on smtbmc with Bitwuzla, because btormc gave a trace there that broke the assumptions. The other cover tasks run on btormc and pass only once each trace replays in simulation.
+- `same_row_release` does not reach an entry released in the cycle it is looked up at its CI seed, because its delay sweep steps 7 cycles across a one-cycle window. `bwd_same_row` reaches that case.
+- The deliberate test bugs of `dv/mutants/planted.tsv` are two, both in the update unit's glue and both killed by one test, and no mutant or deliberate bug makes the fill checker's `a_stale_not_valid` fire in a top-level run.
+- The mutant script counts any exit code from 1 to 123 as a kill without reading the error, and its equivalence proofs (`dv/mutants/equiv.sh`) run on Yosys rather than on the team's equivalence checker, which was not tried for that step.
 - `cache_train_snoop_forward` reaches a write during a row read's lookup only once on the default training build at its seed (3 times on the reduced training build), because its window counts only writes before the AR, where the ports prove the lookup was running.
 - Mutant m25 is killed only by `weight_read_error`, because no other test reaches the state where the index unit's check of its registered ready report fails.
 - `rtl/post/cur_post.sv` stays at 88.8% of its branches under `make coverage`, because the coverage simulator counts no hit on the early returns of the FP16 and BF16 conversions whose values the tests produce, which was not looked into further.
