@@ -7,6 +7,12 @@ from scenario import (CTRL, ERR_STATUS, IRQ_STATUS, POLL_LIMIT, REG_ID, STATUS, 
                       ring_reg)
 
 TRAIN = ["train", "train_reduced"]
+
+# Backward-only runs that leave the cache off take the same cycles on both training builds, because
+# the specification fixes the update unit's sizes and backward reads use port 0 alone, so they run
+# on the reduced build, at a quarter of the processor time
+BACKWARD_ONLY = ["train_reduced"]
+
 COMBOS = [(opt, fmt) for opt in (bm.OPT_SGD, bm.OPT_ADAGRAD) for fmt in (bm.TABLE_FP32, bm.TABLE_BF16)]
 
 
@@ -445,24 +451,24 @@ def bwd_inflight(s):
 
 
 TESTS = [
-    dict(name="bwd_same_row", builds=TRAIN, seed=301, build=bwd_same_row,
+    dict(name="bwd_same_row", builds=BACKWARD_ONLY, seed=301, build=bwd_same_row,
          doc="every index names one row, SGD and Adagrad, FP32 and BF16"),
-    dict(name="bwd_same_row_late_response", builds=TRAIN, seed=317,
+    dict(name="bwd_same_row_late_response", builds=BACKWARD_ONLY, seed=317,
          build=bwd_same_row_late_response,
          doc="one row per job with write data at once and late write responses"),
-    dict(name="bwd_hash_collide", builds=TRAIN, seed=302, build=bwd_hash_collide,
+    dict(name="bwd_hash_collide", builds=BACKWARD_ONLY, seed=302, build=bwd_hash_collide,
          doc="distinct rows that share hazard entry 1"),
-    dict(name="bwd_parked_full", builds=TRAIN, seed=303, build=bwd_parked_full,
+    dict(name="bwd_parked_full", builds=BACKWARD_ONLY, seed=303, build=bwd_parked_full,
          doc="more than 64 updates parked behind one busy entry"),
     dict(name="bwd_random", builds=TRAIN, seed=304, build=bwd_random,
          doc="random batches with repeats under sum, weighted sum and mean with padding"),
-    dict(name="bwd_mean_count", builds=TRAIN, seed=305, build=bwd_mean_count,
+    dict(name="bwd_mean_count", builds=BACKWARD_ONLY, seed=305, build=bwd_mean_count,
          doc="mean with trailing padding and a zeroed index in a long bag"),
     dict(name="bwd_fwd_order", builds=TRAIN, seed=306, build=bwd_fwd_order,
          doc="forward jobs before and after backward jobs on one table"),
     dict(name="bwd_bounds_abort", builds=TRAIN, seed=307, build=bwd_bounds_abort,
          doc="out-of-range abort: every update before the index, none after"),
-    dict(name="bwd_zero_policy", builds=TRAIN, seed=308, build=bwd_zero_policy,
+    dict(name="bwd_zero_policy", builds=BACKWARD_ONLY, seed=308, build=bwd_zero_policy,
          doc="out-of-range indices under the zero policy count towards n and set zeroed"),
     dict(name="bwd_desc_error", builds=["train"], seed=316, build=bwd_desc_error,
          doc="max pooling and a misaligned Adagrad state base are descriptor errors"),
@@ -472,12 +478,12 @@ TESTS = [
          doc="row and state write errors stop at the failing position"),
     dict(name="bwd_sw_abort", builds=TRAIN, seed=311, build=bwd_sw_abort,
          doc="software abort: updates before the record's position applied, none after"),
-    dict(name="bwd_reset_mid", builds=TRAIN, seed=312, build=bwd_reset_mid,
+    dict(name="bwd_reset_mid", builds=BACKWARD_ONLY, seed=312, build=bwd_reset_mid,
          doc="reset in mid-backward, an APB access in the first cycle after, then a clean job"),
     dict(name="bwd_compare_builds", builds=["train_smallest", "train_largest"], seed=313,
          build=bwd_compare_builds, compare_builds=True,
          doc="the same backward jobs give the model's images on the smallest and largest builds"),
-    dict(name="same_row_release", builds=TRAIN, seed=314, build=same_row_release,
+    dict(name="same_row_release", builds=BACKWARD_ONLY, seed=314, build=same_row_release,
          doc="one row, write responses of 1 to 300 cycles, staggered bags (ordering model case)"),
     dict(name="bwd_inflight", builds=["train"], seed=315, build=bwd_inflight,
          doc="read-modify-writes in flight with a 400-cycle memory"),
