@@ -26,8 +26,9 @@ each other stage. Tests listed in ``dv/tests/known_issues.txt`` run and report b
 CI. The tools that run each step, and their versions, are listed in Tools.
 
 The processor times that size the stages' shares are set in ``.ci/run``. Inside a stage, the
-test runs and the mutants start longest first. The test runs are ranked by ``dv/tests/run_times.txt``, which ``dv/run_tests.py --times-from-log
-build/ci/test.log`` writes from the test log of a full run, and the mutants by the kill times in
+test runs and the mutants start longest first. The test runs are ranked by
+``dv/tests/run_times.txt``, which ``dv/run_tests.py --times-from-log build/ci/test.log`` writes
+from the test log of a full run, and the mutants by the kill times in
 ``dv/mutants/mutants_times.txt``, which ``MUTANT_TIMES_FROM=build/ci/mutants.log bash
 dv/mutants/run.sh`` writes. You should refresh all three after a change that moves a stage's
 time by much. Note that the coverage stage builds its two simulations side by side even with one
@@ -42,44 +43,69 @@ job, so for the length of its builds it runs one process more than it holds.
      - Result
      - Command
    * - 8
-     - 43 min 38 s
-     - 271 min (15,862 s user, 385 s system)
+     - 26 min 26 s
+     - 164 min (9,513 s user, 328 s system)
      - 135 passed, 0 failed
      - ``/usr/bin/time -v bash .ci/run``
    * - 2
-     - not ended within 100 min, stopped there
-     - not measured
-     - lint, elaboration and mutants done, the rest unfinished
+     - 78 min 37 s
+     - 155 min (8,994 s user, 297 s system)
+     - 135 passed, 0 failed
      - ``taskset -c 0,1 /usr/bin/time -v bash .ci/run``
 
-The 8-core run was made on a fresh clone of this tree with an empty ``HOME`` and nothing else
-running. Its stages ended after these wall times: lint and elaboration 642 s, tests 1,948 s,
-mutants 1,959 s, formal proofs and coverage 2,601 s each. The formal stage runs two proofs at a
-time on 8 cores and took 3,765 s of processor time for its 23 tasks, of which the seven cache
-tasks took 1,558 s, so formal and coverage set the wall time.
+Both runs were made on fresh clones of this tree with an empty ``HOME`` and nothing else running,
+the 2-core run first. In the 8-core run the stages ended after these wall times: elaboration
+81 s, lint 371 s, mutants 932 s, tests 1,091 s, coverage 1,461 s and formal 1,568 s. Its 191 test
+simulations took 3,282 s of processor time, the proofs 2,683 s, the coverage builds 665 s and
+1,005 s of wall time and their 44 runs 600 s, and the mutants' test runs 921 s. The formal
+stage sets its wall time, because it runs two proofs at a time from the start.
 
-Of its 271 minutes of processor time, the test stage's 215 simulations took 7,411 s (124 min), the
-longest of them on the default training build (``same_row_release``, ``bwd_same_row``,
-``bwd_parked_full`` and ``cache_train_fwd_bwd_fwd``, each about 200 s), the formal proofs 3,765 s,
-the coverage builds 664 s and 808 s of wall time and their 44 runs 947 s, and the mutants' test
-runs 1,444 s. The simulations of the test stage are therefore where a cut for two cores has to
-start.
+In the 2-core run the stages ended after these wall times: coverage 1,551 s, mutants 2,456 s,
+formal 2,516 s, elaboration 2,569 s, lint 2,796 s and tests 4,702 s. The tests ran with one job
+from 2,569 s and with both from 2,796 s. Its 191 test simulations took 3,571 s of processor time
+(1,533 s of them on the full training build), the proofs 2,265 s, the coverage builds 572 s and
+849 s of wall time and their 44 runs 501 s, and the mutants' test runs 863 s.
 
-The 2-core run was made on a fresh clone with an empty ``HOME`` of a slightly earlier tree,
-without the unpack unit's registered line size, the hot workload test's own memory streams and
-the hazard table's hash check, while layouts and synthesis ran on the other six cores. It was
-stopped when it reached 100 minutes. Lint and elaboration had ended after 39 min 37 s and the
-mutants had ended (47 killed, 2 proved equivalent, 1 waived, 0 survived). The tests had finished
-43 of their 133 entries, about 78% of their time in ``dv/tests/run_times.txt``, the formal stage 7
-of its 23 tasks, and coverage had built both of its simulations and finished 6 of its 44 runs.
-With 271 minutes of processor time, ``.ci/run`` needs at least 135 minutes on two cores, so it
-does not end within the 100 minutes that it must, and the 8-core run misses its aim of 30
-minutes.
+The last run before these cuts, on the release's tree, took 43 min 38 s and 271 minutes of
+processor time on 8 cores, and did not end within 100 minutes on 2. A run on 8 cores after all
+but the last of the cuts below took 27 min 25 s and 189 minutes of processor time, with its test
+stage at 4,819 s and its mutants' test runs at 938 s. These changes took the processor time down,
+each measured as the sections below describe:
+
+* The fill checker's simulation form (Checker cost in simulation) cut the simulations of every
+  cache build, most of all on the training builds, where a run of ``bwd_random`` fell from 100 s
+  to 29 s. The test stage fell from 7,089 s to 4,819 s of processor time and the mutants' test
+  runs from 1,444 s to 938 s, both on 8 cores.
+* Faster engines for five proof tasks (Proof engines) cut the formal stage from 3,765 s to
+  2,683 s on 8 cores and 2,265 s on 2, with every property and depth kept.
+* Verilator's lint at ``-O0`` (Lint) halved the lint stage, and the default coverage build's
+  model at -Og (Coverage) cut its compile by about 280 s.
+* ``bwd_compare_builds`` runs 15 bags a job instead of 30, and ``bwd_same_row`` two mean-pooled
+  bags instead of four. Each still fills the parked store and releases an entry in the cycle it
+  is looked up, at its own seed and at least two others, and kills the deliberate test bugs.
+* The eight backward-only tests ``bwd_same_row``, ``bwd_same_row_late_response``,
+  ``bwd_hash_collide``, ``bwd_parked_full``, ``bwd_mean_count``, ``bwd_zero_policy``,
+  ``bwd_reset_mid`` and ``same_row_release`` run on the reduced training build alone. In the
+  8-core run of 27 min 25 s every backward-only test that leaves the cache off printed the same
+  cycle counts on both training builds, because the specification fixes the update unit's sizes
+  and backward reads use port 0 alone, and their runs on the full build took 662 s. ``bwd_random``,
+  ``bwd_sw_abort``, ``bwd_bounds_abort``, ``bwd_read_error`` and ``bwd_write_error`` keep both
+  builds, because the coverage runs use them on the full build.
+* The stages share one pool of jobs, and the tests take over the cores of the stages that end,
+  so that no core waits while work remains.
+
+Three other cuts were tried and not taken. The simulator keeps the code that it compiles during
+a run, and a second run of the same test costs far less than the first (``bwd_random`` on
+``train`` took 89 s, 63 s, 26 s and 23 s of processor time in four runs in a row). A different
+test gains little from it, so running the first three runs of each build alone before the rest
+gave no cut (the 39 runs on ``train`` took 1,915 s against 1,940 s, two jobs). Halving
+``same_row_release``, ``cache_train_fwd_bwd_fwd`` and ``bwd_hash_collide`` lost the states that
+they exist to reach (an entry released in the cycle it is looked up, the parked store filling),
+so they keep their length. Indexed writes in place of the reorder buffer's per-entry loops made
+Verilator runs 10 to 17% faster but the test simulator no faster, so the RTL was left as it is.
 
 Before the hot-row cache, on the tree of release 1.0, ``.ci/run`` took 14 min 14 s on 8 cores and
-45 min 25 s on 2 (87 and 89 minutes of processor time), with 111 passed, 0 failed. Since then
-the cache added 15 top-level tests, a unit test, seven proof tasks and coverage runs, and the
-coverage builds are compiled at -O1.
+45 min 25 s on 2 (87 and 89 minutes of processor time), with 111 passed, 0 failed.
 
 Checker cost in simulation
 --------------------------
@@ -335,8 +361,8 @@ out-of-range index in every chunk of its first bag under the abort policy and re
 all four ports. No cover point is waived (``dv/coverage/cover_waivers.txt`` is empty), and the
 summary fails on a waiver of a point that is hit or that the coverage data does not hold.
 
-With the new list ``make coverage`` gave these figures, in 782 s on 8 cores shared with other
-work:
+The coverage stage of the 2-core ``.ci/run`` in Continuous integration gave these figures with
+this list:
 
 .. list-table::
    :header-rows: 1
@@ -346,7 +372,7 @@ work:
      - Branches
      - Cover points
    * - Merged, 44 runs
-     - 99.4% (5,021 of 5,052)
+     - 99.2% (5,032 of 5,072)
      - 98.6% (1,890 of 1,916)
      - 185 of 185
    * - Inference, 31 runs
@@ -354,7 +380,7 @@ work:
      - 97.2%
      - 153 of 160
    * - Training, 13 runs
-     - 96.9%
+     - 96.8%
      - 95.5%
      - 50 of 66
 

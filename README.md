@@ -132,8 +132,8 @@ model`).
 ## Measured results
 
 Figures from `make test` on the default build unless named otherwise. The lint,
-elaboration, test and formal rows come from one run of `.ci/run` on 8 cores, and the coverage
-and mutant rows from their own make targets on this tree. The synthesis, layout and sign-off
+elaboration, test, formal, coverage and mutant rows come from one run of `.ci/run` on 2 cores on
+this tree. The synthesis, layout and sign-off
 figures are in `doc/implementation.rst`.
 
 | Requirement | Target | Measured | Make target or test |
@@ -156,13 +156,13 @@ figures are in `doc/implementation.rst`.
 | Pin window over three quarters of the cache under a uniform stream | no memory read of a window line after its row is filled | none of 2,100 (default) and 192 (reduced build) pinned lines read again | `cache_pin_window` |
 | One bag of 2^24 indices at C = 16 (2^20 chunks) through the merge unit | completes, exact | 4,719,089 cycles | `make deep-bag` |
 | One bag of 2^24 indices at C = 4,096 through the smallest build, fixed 100-cycle memory | completes, exact | 55,575,078 cycles (66 minutes of simulation) | `make deep-bag-top` |
-| Line and branch coverage of the RTL, the 44 runs of `dv/coverage/runs.txt` on the default and training builds | 90% each, every exclusion with a reason, and the test plan's cover points | 99.4% of lines, 98.6% of branches, 185 of 185 cover points, none waived | `make coverage` |
+| Line and branch coverage of the RTL, the 44 runs of `dv/coverage/runs.txt` on the default and training builds | 90% each, every exclusion with a reason, and the test plan's cover points | 99.2% of lines, 98.6% of branches, 185 of 185 cover points, none waived | `make coverage` |
 | Lint, Verilator `-Wall` and slang, 15 builds | pass, every waiver with a reason | pass, 30 runs | `make lint` |
 | Latches, loops, undriven and multiply driven nets, 15 builds | none unintended | pass, 15 builds | `make elab` |
 | Unit and top-level tests | pass, apart from the listed known issues | 130 passed, 0 failed, and the 4 listed known issues `cache_hot_zipf`, `bwd_rate_sgd`, `bwd_queue_fill` and `bwd_rate_adagrad` failed | `make test` |
 | Formal proofs, bounded | pass, with each depth stated | 23 of 23 tasks passed at depths of 9 to 20 cycles | `make formal` |
 | Mutants of `dv/mutants/mutants.tsv` | no survivor, at most two waived | 47 killed, 2 proved equivalent, 1 waived, 0 survived, of 50 rows | `make mutants` |
-| Run time of `.ci/run` on a fresh clone with an empty `HOME` | about 30 min on 8 cores, at most 100 min on 2 | 43 min 38 s on 8 cores (271 min of processor time, 135 passed, 0 failed); on 2 cores not ended after 100 min, when it was stopped | `/usr/bin/time -v bash .ci/run`, `taskset -c 0,1 /usr/bin/time -v bash .ci/run` |
+| Run time of `.ci/run` on a fresh clone with an empty `HOME` | about 30 min on 8 cores, at most 100 min on 2 | 26 min 26 s on 8 cores (164 min of processor time), 78 min 37 s on 2 cores (155 min), each 135 passed, 0 failed | `/usr/bin/time -v bash .ci/run`, `taskset -c 0,1 /usr/bin/time -v bash .ci/run` |
 | Synthesis at 575 MHz, the four shipped builds of default and reduced size | the stated clock met | met: default inference with 33 ps to spare, default training 38 ps, reduced inference 14 ps, reduced training 0 ps | `make synth`, `make synth SYNTH_TOP=cur_build_<build>` |
 | Layout at 575 MHz unit by unit, both reduced builds, both corners, routed netlists equal to their RTL | every net routed, no router DRC violation, no negative slack, every proof complete | every unit routed with no violation and no negative slack, all proved but the two register blocks, whose proofs ended with no answer | `make pnr`, `make pnr-report` |
 | Gate-level run from X of the synthesized reduced builds | the tests pass, every control output known after reset | pass: `gls_forward` and `gls_cache` on the reduced inference build, `gls_train` on the reduced training build, no X on any control output after reset | `make signoff-gls` |
@@ -194,7 +194,6 @@ These are limits of the design and of its checks:
 - The cache's four mutants are all in control logic, because the mutant script's classifier finds no data line in the cache.
 - Mutant m22 is waived, because it changes only the cycle in which a weighted chunk takes its slot, never a result or the order at a port, which rests on reading the code.
 - A coverage run stopped by the wall-clock limit leaves its simulator running, because `dv/coverage/sim.sh` starts it as a child and the limit stops only the script.
-- `.ci/run` takes 43 min 38 s on 8 cores (271 minutes of processor time), against its aim of 30 minutes, and does not end within the 100 minutes it must on two cores, because the cache's tests, proof tasks and coverage runs and the coverage builds at -O1 added processor time that no cut has yet taken back.
 - Several top-level cache checks are exact only on one-port builds, because the port that reads a row is not specified.
 - The cache unit testbench cannot see line state, so in random traffic a hit lost to a spurious miss passes unseen there.
 - Only `cache_train_snoop_backward` and `cache_train_snoop_forward` can show a stale fill of a miss sent before its lookup ended, because the other tests' row memories take a beat's data when the beat goes out.
