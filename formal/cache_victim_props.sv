@@ -229,25 +229,43 @@ module cur_cache_fill_props #(
   assign r_fire  = mem_rsp_i.r_valid && mem_req_o.r_ready;
   assign ar_line = mem_req_o.ar.addr[AddrW-1:6];
 
-`ifdef FORMAL
-  // Each memory read: its first line, whether its AR left before the snoop in progress, and the
-  // beats that a completed snoop or an invalidate has met since its AR left
-  logic [ LineAddrW-1:0] base_q  [Ids];
-  logic [       Ids-1:0] early_q;
-  logic [BurstLines-1:0] stale_q [Ids];
-  logic [     BeatW-1:0] beat_q  [Ids];
+  // Each memory read: its first line, whether its AR left before the snoop in progress, and its
+  // next beat
+  logic [LineAddrW-1:0] base_q [Ids];
+  logic [      Ids-1:0] early_q;
+  logic [    BeatW-1:0] beat_q [Ids];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       early_q <= '0;
       for (int i = 0; i < Ids; i++) begin
-        base_q[i]  <= '0;
-        stale_q[i] <= '0;
-        beat_q[i]  <= '0;
+        base_q[i] <= '0;
+        beat_q[i] <= '0;
       end
     end else begin
       if (snoop_start) begin
         early_q <= '1;
       end
+      if (ar_fire) begin
+        base_q[mem_req_o.ar.id]  <= ar_line;
+        early_q[mem_req_o.ar.id] <= 1'b0;
+      end
+      if (r_fire) begin
+        beat_q[mem_rsp_i.r.id] <= mem_rsp_i.r.last ? '0 : beat_q[mem_rsp_i.r.id] + 1'b1;
+      end
+    end
+  end
+
+`ifdef FORMAL
+  // The beats of each read that a completed snoop or an invalidate has met since its AR left
+  logic [BurstLines-1:0] stale_q [Ids];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < Ids; i++) begin
+        stale_q[i] <= '0;
+      end
+    end else begin
       for (int i = 0; i < Ids; i++) begin
         for (int b = 0; b < BurstLines; b++) begin
           if (cmd_i.invalidate || ((snoop_start || early_q[i]) && snooped && in_snoop(
@@ -258,23 +276,14 @@ module cur_cache_fill_props #(
         end
       end
       if (ar_fire) begin
-        base_q[mem_req_o.ar.id]  <= ar_line;
-        early_q[mem_req_o.ar.id] <= 1'b0;
         stale_q[mem_req_o.ar.id] <= '0;
-      end
-      if (r_fire) begin
-        beat_q[mem_rsp_i.r.id] <= mem_rsp_i.r.last ? '0 : beat_q[mem_rsp_i.r.id] + 1'b1;
       end
     end
   end
 
   assign beat_stale = stale_q[mem_rsp_i.r.id][beat_q[mem_rsp_i.r.id]];
 `else
-  // Each memory read: its first line, the first cycle whose snoops and invalidates can make it
-  // stale, and whether its AR left before the snoop in progress
-  logic   [LineAddrW-1:0] base_q   [Ids];
-  logic   [      Ids-1:0] early_q;
-  logic   [    BeatW-1:0] beat_q   [Ids];
+  // The first cycle of each read whose snoops and invalidates can make it stale
   longint                 since_q  [Ids];
   longint                 cycle_q;
   longint                 start_q;
@@ -298,14 +307,11 @@ module cur_cache_fill_props #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      early_q       <= '0;
       cycle_q       <= 0;
       start_q       <= -1;
       invalidate_q  <= -1;
       snoop_count_q <= 0;
       for (int i = 0; i < Ids; i++) begin
-        base_q[i]  <= '0;
-        beat_q[i]  <= '0;
         since_q[i] <= 0;
       end
     end else begin
@@ -313,7 +319,6 @@ module cur_cache_fill_props #(
 
       // Note the events that make lines stale
       if (snoop_start) begin
-        early_q <= '1;
         start_q <= cycle_q;
       end
       if (cmd_i.invalidate) begin
@@ -329,14 +334,9 @@ module cur_cache_fill_props #(
         snoop_count_q <= snoop_count_q + 1;
       end
 
-      // Start a read and count its beats
+      // Start a read
       if (ar_fire) begin
-        base_q[mem_req_o.ar.id]  <= ar_line;
-        early_q[mem_req_o.ar.id] <= 1'b0;
         since_q[mem_req_o.ar.id] <= cycle_q + 1;
-      end
-      if (r_fire) begin
-        beat_q[mem_rsp_i.r.id] <= mem_rsp_i.r.last ? '0 : beat_q[mem_rsp_i.r.id] + 1'b1;
       end
     end
   end
