@@ -85,6 +85,32 @@ def oob_abort(s):
     s.read(ring_reg(0, ERR_POS), 13)
 
 
+def oob_high_word(s):
+    """64-bit indices at or above 2^32 whose low word is a row of the table are out of range."""
+    busy_memory(s)
+    rows = 200
+    high = [(1 << 32) + 3, (1 << 32) + rows - 1, (1 << 63) + 7, (0xFFFFFFFF << 32) + 1]
+
+    # Zero policy: each high index in a bag of in-range rows, and a bag of high indices alone
+    bags = random_bags(s.rng, 8, 1, 20, rows)
+    for k, index in enumerate(high):
+        bags[2 * k].insert(int(s.rng.integers(0, len(bags[2 * k]) + 1)), index)
+    bags.append(list(high))
+    zero = s.job(bags=bags, dim=24, rows=rows, log2_chunk=4, index64=True)
+
+    # Abort policy: the first high index stops the job at its bag and position
+    bags = random_bags(s.rng, 6, 1, 20, rows)
+    pos = min(5, len(bags[3]))
+    bags[3].insert(pos, (1 << 32) + 11)
+    abort = s.job(bags=bags, dim=24, rows=rows, log2_chunk=4, index64=True, bounds_abort=True)
+    res = run_jobs_checked(s, [zero, abort])
+    assert res[0].status == m.ST_OK and res[0].zeroed
+    assert res[1].status == m.ST_OUT_OF_RANGE and len(res[1].bags) == 3
+    s.read(ring_reg(0, ERR_STATUS), (1 << 16) | m.ST_OUT_OF_RANGE)
+    s.read(ring_reg(0, ERR_BAG), 3)
+    s.read(ring_reg(0, ERR_POS), pos)
+
+
 def run_jobs_checked(s, jobs):
     s.check_ids()
     s.setup_ring(0, desc_size=len(jobs) + 1, cpl_size=len(jobs) + 1)
@@ -289,6 +315,8 @@ TESTS = [
          doc="out-of-range index under the zero policy: zeroed rows and flags"),
     dict(name="oob_abort", builds=BOTH, seed=6, build=oob_abort,
          doc="out-of-range index under the abort policy, then the next job on the ring"),
+    dict(name="oob_high_word", builds=BOTH, seed=76, build=oob_high_word,
+         doc="64-bit indices of 2^32 and above with an in-range low word, under both policies"),
     dict(name="slverr_row", builds=BOTH, seed=7, build=slverr_row,
          doc="SLVERR on a row read aborts at its bag"),
     dict(name="slverr_row_ports", builds=["default"], seed=71, build=slverr_row_ports,
