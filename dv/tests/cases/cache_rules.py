@@ -291,6 +291,34 @@ def commands_pin(s):
     s.max_cycles = 800000
 
 
+# Replacement order of one set
+
+def plru_order(s):
+    """Five one-line rows of one set on a one-port build. A, B, C and D fill the four ways in
+    that order and A hits again, which leaves the tree pointing at C, so E replaces C and a job
+    that reads A, B and D hits all three."""
+    s.memory_timing(1, 20, 0, 0, 0)
+    s.tready(100)
+    s.check_ids()
+    s.setup_ring(0, desc_size=8, cpl_size=8)
+    table = SharedTable(s, rows=5 * sets(s), dim=16)
+    a, b, c, d, e = (k * sets(s) + 5 for k in range(5))
+    start_cache(s)
+
+    # Fill the set in way order, then hit A
+    run_measured(s, "fill", [table.job(s, [[a, b, c, d]], log2_chunk=4)])
+    s.cmd("CHITS", "fill", 0, 0)
+    run_measured(s, "touch", [table.job(s, [[a]], log2_chunk=4)])
+    s.cmd("CHITS", "touch", 1, 1)
+
+    # Replace one way, then read the three lines that must still be held
+    run_measured(s, "replace", [table.job(s, [[e]], log2_chunk=4)])
+    s.cmd("CHITS", "replace", 0, 0)
+    run_measured(s, "kept", [table.job(s, [[a, b, d]], log2_chunk=4)])
+    s.cmd("CHITS", "kept", 3, 3)
+    s.check_stream_done()
+
+
 # Training: snoops that meet misses issued before their lookup ended
 
 def fast_writes(s):
@@ -386,6 +414,8 @@ TESTS = [
          doc="invalidate, disable and unpin while other lines fill: no hit and no pin left behind"),
     dict(name="cache_commands_pin", builds=["default", "reduced"], seed=323, build=commands_pin,
          doc="commands in mid-traffic, and window lines pinned again after an invalidation"),
+    dict(name="cache_plru_order", builds=["reduced"], seed=327, build=plru_order,
+         doc="replacement order of one set: the way that the tree points at is the one replaced"),
     dict(name="cache_train_snoop_backward", builds=TRAIN, seed=324, build=train_snoop_backward,
          doc="backward writes of rows that share lines snooped during neighbours' long lookups"),
     dict(name="cache_train_snoop_forward", builds=TRAIN, seed=325, build=train_snoop_forward,
