@@ -204,6 +204,23 @@ def bwd_bounds_abort(s):
     s.max_cycles = 2000000
 
 
+def bwd_high_word(s):
+    """64-bit indices at or above 2^32 whose low word is a row of the table update no row."""
+    busy_memory(s)
+    rows = 100
+    jobs = []
+    for opt, fmt in COMBOS:
+        table = bs.Table(s, rows=rows, dim=20, table_format=fmt)
+        bags = random_bags(s.rng, 8, 1, 12, rows)
+        bags[1].append((1 << 32) + 4)
+        bags[4] = [(1 << 63) + 9, 9]
+        bags[6].insert(0, (0xFFFFFFFF << 32) + rows - 1)
+        jobs.append(bs.Job(s, bags, 0, table=table, optimizer=opt, index64=True))
+    results = run_backward(s, jobs)
+    assert all(r.zeroed for r in results)
+    s.max_cycles = 2000000
+
+
 def bwd_zero_policy(s):
     busy_memory(s)
     rows = 100
@@ -468,6 +485,8 @@ TESTS = [
          doc="forward jobs before and after backward jobs on one table"),
     dict(name="bwd_bounds_abort", builds=TRAIN, seed=307, build=bwd_bounds_abort,
          doc="out-of-range abort: every update before the index, none after"),
+    dict(name="bwd_high_word", builds=BACKWARD_ONLY, seed=318, build=bwd_high_word,
+         doc="64-bit indices of 2^32 and above with an in-range low word update no row"),
     dict(name="bwd_zero_policy", builds=BACKWARD_ONLY, seed=308, build=bwd_zero_policy,
          doc="out-of-range indices under the zero policy count towards n and set zeroed"),
     dict(name="bwd_desc_error", builds=["train"], seed=316, build=bwd_desc_error,
