@@ -294,28 +294,31 @@ def commands_pin(s):
 # Replacement order of one set
 
 def plru_order(s):
-    """Five one-line rows of one set on a one-port build. A, B, C and D fill the four ways in
-    that order and A hits again, which leaves the tree pointing at C, so E replaces C and a job
-    that reads A, B and D hits all three."""
+    """Five one-line rows of one set on a one-port build, A, B, C and D filling the four ways in
+    that order. In set 5, A hits again before E misses, which leaves the tree pointing at C, so a
+    job that reads A, B and D then hits all three. In set 6, C hits instead, E replaces A, and
+    B, C and D all hit. The first set checks the tree's top bit and the second its lower bits."""
     s.memory_timing(1, 20, 0, 0, 0)
     s.tready(100)
     s.check_ids()
-    s.setup_ring(0, desc_size=8, cpl_size=8)
+    s.setup_ring(0, desc_size=16, cpl_size=16)
     table = SharedTable(s, rows=5 * sets(s), dim=16)
-    a, b, c, d, e = (k * sets(s) + 5 for k in range(5))
     start_cache(s)
+    for set_index, touched, kept in ((5, 0, (0, 1, 3)), (6, 2, (1, 2, 3))):
+        rows = [k * sets(s) + set_index for k in range(5)]
+        name = f"set{set_index}"
 
-    # Fill the set in way order, then hit A
-    run_measured(s, "fill", [table.job(s, [[a, b, c, d]], log2_chunk=4)])
-    s.cmd("CHITS", "fill", 0, 0)
-    run_measured(s, "touch", [table.job(s, [[a]], log2_chunk=4)])
-    s.cmd("CHITS", "touch", 1, 1)
+        # Fill the set in way order, then hit one line
+        run_measured(s, f"{name}_fill", [table.job(s, [rows[:4]], log2_chunk=4)])
+        s.cmd("CHITS", f"{name}_fill", 0, 0)
+        run_measured(s, f"{name}_touch", [table.job(s, [[rows[touched]]], log2_chunk=4)])
+        s.cmd("CHITS", f"{name}_touch", 1, 1)
 
-    # Replace one way, then read the three lines that must still be held
-    run_measured(s, "replace", [table.job(s, [[e]], log2_chunk=4)])
-    s.cmd("CHITS", "replace", 0, 0)
-    run_measured(s, "kept", [table.job(s, [[a, b, d]], log2_chunk=4)])
-    s.cmd("CHITS", "kept", 3, 3)
+        # Replace one way, then read the three lines that must still be held
+        run_measured(s, f"{name}_replace", [table.job(s, [[rows[4]]], log2_chunk=4)])
+        s.cmd("CHITS", f"{name}_replace", 0, 0)
+        run_measured(s, f"{name}_kept", [table.job(s, [[rows[k] for k in kept]], log2_chunk=4)])
+        s.cmd("CHITS", f"{name}_kept", 3, 3)
     s.check_stream_done()
 
 
