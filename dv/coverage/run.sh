@@ -9,6 +9,7 @@ COV_RUNS=${COV_RUNS:-dv/coverage/runs.txt}
 COV_OPT=${COV_OPT:--Og}
 COV_OPT_TRAIN=${COV_OPT_TRAIN:--O1}
 PY=${PY:-python3}
+ERROR_LINES='error|killed|no space|fatal|internal compiler error|segmentation fault'
 export COV_DIR
 
 declare -A CONFIG=([default]=CfgDefault [reduced]=CfgReduced [smallest]=CfgSmallest [largest]=CfgLargest
@@ -72,6 +73,20 @@ build_one() {
     dv/coverage/cover_cache_internal.sv >"$COV_DIR/$b/build.log" 2>&1
 }
 
+# Print the free disk of the build folder and the available memory
+resources() {
+  echo "coverage: $(df -Pm "$COV_DIR" | awk 'NR == 2 {print $4}') MB free disk," \
+    "$(awk '/^MemAvailable:/ {print int($2 / 1024)}' /proc/meminfo) MB available memory"
+}
+
+# Print the compiler's own error lines of a failed build, then the end of its log. A tail
+# alone can miss them, because make and Verilator print their own errors after the compiler's.
+show_errors() {
+  grep -i -E "$ERROR_LINES" "$1" | head -40
+  echo "coverage: last lines of $1"
+  tail -5 "$1"
+}
+
 # Build all at once, sharing the jobs, so that one build's elaboration overlaps another's compile
 declare -A build_pid
 count=$(echo $builds | wc -w)
@@ -85,8 +100,9 @@ for b in $builds; do
   if wait "${build_pid[$b]}"; then
     echo "coverage: built $b in $(($(date +%s) - start)) s"
   else
-    tail -20 "$COV_DIR/$b/build.log"
+    show_errors "$COV_DIR/$b/build.log"
     echo "coverage: FAIL, build $b did not compile (log $COV_DIR/$b/build.log)"
+    resources
     build_failed=1
   fi
 done
