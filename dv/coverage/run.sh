@@ -87,6 +87,16 @@ show_errors() {
   tail -5 "$1"
 }
 
+# Delete a build's objects and precompiled headers once its binary exists, to free disk
+drop_objects() {
+  local obj=$COV_DIR/$1/obj
+  [ -x "$obj/sim" ] || return 0
+  local before
+  before=$(du -sm "$obj" | cut -f1)
+  find "$obj" -type f \( -name '*.o' -o -name '*.a' -o -name '*.gch' \) -delete
+  echo "coverage: $1 objects deleted, $before MB down to $(du -sm "$obj" | cut -f1) MB"
+}
+
 # Build all at once, sharing the jobs, so that one build's elaboration overlaps another's compile
 declare -A build_pid
 count=$(echo $builds | wc -w)
@@ -95,16 +105,30 @@ for b in $builds; do
   build_one "$b" "$(((COV_JOBS + count - 1) / count))" &
   build_pid[$b]=$!
 done
+
+# Take each build as it ends, so that its objects go while the other build compiles
 build_failed=0
-for b in $builds; do
-  if wait "${build_pid[$b]}"; then
-    echo "coverage: built $b in $(($(date +%s) - start)) s"
-  else
-    show_errors "$COV_DIR/$b/build.log"
-    echo "coverage: FAIL, build $b did not compile (log $COV_DIR/$b/build.log)"
-    resources
-    build_failed=1
+while [ "${#build_pid[@]}" -gt 0 ]; do
+  done_pid=""
+  status=0
+  wait -n -p done_pid "${build_pid[@]}" || status=$?
+  if [ -z "$done_pid" ]; then
+    echo "coverage: FAIL, lost track of the builds ${!build_pid[*]}"
+    exit 1
   fi
+  for b in "${!build_pid[@]}"; do
+    [ "${build_pid[$b]}" = "$done_pid" ] || continue
+    unset "build_pid[$b]"
+    if [ "$status" -eq 0 ]; then
+      echo "coverage: built $b in $(($(date +%s) - start)) s"
+      drop_objects "$b"
+    else
+      show_errors "$COV_DIR/$b/build.log"
+      echo "coverage: FAIL, build $b did not compile (log $COV_DIR/$b/build.log)"
+      resources
+      build_failed=1
+    fi
+  done
 done
 [ "$build_failed" -eq 0 ] || exit 1
 
