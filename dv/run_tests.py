@@ -8,6 +8,7 @@ import json
 import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
 import threading
@@ -126,6 +127,40 @@ def times_from_log(log_path, out_path):
     return bad
 
 
+def process_tree(root):
+    """A process and all of its descendants, read from /proc."""
+    children = {}
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat") as f:
+                parent = int(f.read().rsplit(")", 1)[1].split()[1])
+        except (OSError, IndexError, ValueError):
+            continue
+        children.setdefault(parent, []).append(int(entry))
+    found, todo = [], [root]
+    while todo:
+        pid = todo.pop()
+        found.append(pid)
+        todo.extend(children.get(pid, []))
+    return found
+
+
+def stop_tree(root):
+    """Kill a run with every process that it started.
+
+    A wrapper script killed alone leaves its simulator running. Stop the whole tree first, so that
+    no process can start another between the listing and the kill.
+    """
+    for sig in (signal.SIGSTOP, signal.SIGKILL):
+        for pid in process_tree(root):
+            try:
+                os.kill(pid, sig)
+            except ProcessLookupError:
+                pass
+
+
 def run_command(cmd, log_path, env=None, cwd=ROOT, limit=WALL_LIMIT):
     """Run one shell command with its output in a log; return (exit code, wall s, CPU s)."""
     start = time.time()
@@ -133,7 +168,7 @@ def run_command(cmd, log_path, env=None, cwd=ROOT, limit=WALL_LIMIT):
         # Stay in the runner's process group, so that a stop of the runner stops every run
         proc = subprocess.Popen(f"exec {cmd}", shell=True, cwd=cwd, stdout=out,
                                 stderr=subprocess.STDOUT, env=env)
-        timer = threading.Timer(limit, proc.kill)
+        timer = threading.Timer(limit, stop_tree, args=(proc.pid,))
         timer.start()
         _, status, usage = os.wait4(proc.pid, 0)
         timer.cancel()
