@@ -207,7 +207,8 @@ def first_failure(text):
     """The first error of a log with the two lines after it."""
     lines = text.splitlines()
     for n, line in enumerate(lines):
-        if re.match(r"^(ERROR|Error|%Error|FATAL|TB FAIL)", line) or re.search(r":\d+: error:", line):
+        if re.match(r"^(ERROR|Error|%Error|FATAL|TB FAIL)", line) or \
+                re.search(r":\d+: error:|Killed|No space left|internal compiler error|fatal error", line):
             return " | ".join(x.strip() for x in lines[n:n + 3] if "Time:" not in x)
     return ""
 
@@ -329,9 +330,14 @@ def run_unit(script, log):
     env = dict(os.environ, CUR_SIM_CACHE=cache_dir(), CUR_WALL_LIMIT=str(WALL_LIMIT))
     code, wall, cpu = run_command(f"bash {script}", log_path, env)
     with open(log_path) as f:
-        tail = (f.read().strip().splitlines() or ["no output"])[-1]
+        text = f.read()
+    tail = (text.strip().splitlines() or ["no output"])[-1]
     if code is None:
         return False, f"stopped at the wall-clock limit of {WALL_LIMIT} s", wall, cpu
+    if code != 0:
+        detail = first_failure(text)
+        if detail and detail not in tail:
+            tail = f"{detail} | {tail}"
     return code == 0, f"{tail} ({wall:.0f} s, {cpu:.0f} s CPU)", wall, cpu
 
 
