@@ -8,6 +8,7 @@ import json
 import os
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -44,7 +45,7 @@ CELL_MODELS = []
 RECORDS = []
 
 
-def simulator_command(files, defines, plusargs, seed, workdir, extra=""):
+def simulator_command(files, defines, plusargs, seed, workdir, cache, extra=""):
     """The one place that names the simulator: the CUR_SIM template from the environment."""
     template = os.environ.get("CUR_SIM")
     if not template:
@@ -55,14 +56,34 @@ def simulator_command(files, defines, plusargs, seed, workdir, extra=""):
     if extra:
         plus = plus + " " + extra
     return template.format(files=files, top=TOP, defines=defines, plusargs=plus,
-                           seed=seed, workdir=workdir, cache=cache_dir())
+                           seed=seed, workdir=workdir, cache=cache)
 
 
-def cache_dir():
-    """Folder where the simulator keeps each build's compiled image between runs."""
-    path = os.path.relpath(os.path.join(BUILD_DIR, "cache"), ROOT)
+def cache_dir(group):
+    """Folder where the simulator keeps the compiled images of one group of runs between runs."""
+    path = os.path.relpath(os.path.join(BUILD_DIR, "cache", group), ROOT)
     os.makedirs(os.path.join(ROOT, path), exist_ok=True)
     return path
+
+
+def image_group(build, random_init):
+    """Name of the runs that share one compiled image."""
+    return build + (".random_init" if random_init else "") + (".gls" if NETLIST else "")
+
+
+def drop_images(group, log):
+    """Delete a group's images once its runs are done, when CUR_DROP_IMAGES is set.
+
+    CI sets it, because the images of a full test stage took 5.1 GB of disk and no run needs them
+    after the stage. Elsewhere they are kept to save the compile of the next run.
+    """
+    if os.environ.get("CUR_DROP_IMAGES") != "1":
+        return
+    path = os.path.join(BUILD_DIR, "cache", group)
+    size = sum(os.path.getsize(os.path.join(folder, name))
+               for folder, _, names in os.walk(path) for name in names)
+    shutil.rmtree(path, ignore_errors=True)
+    log(f"  images of {group} deleted ({size / 1e6:.0f} MB)")
 
 
 def load_times():
@@ -253,7 +274,8 @@ def run_sim(test, build, seed, log):
     if NETLIST:
         defines += f" +define+CUR_GLS_TOP=cur_build_{build}"
     try:
-        cmd = simulator_command(build_files(build), defines, plusargs, seed, rel, extra)
+        cache = cache_dir(image_group(build, test.get("random_init")))
+        cmd = simulator_command(build_files(build), defines, plusargs, seed, rel, cache, extra)
     except RuntimeError as exc:
         return False, str(exc), workdir, 0, 0
     log(f"  {test['name']} [{build}] seed {seed}: simulating")
@@ -327,8 +349,10 @@ def run_unit(script, log):
     log_path = os.path.join(BUILD_DIR, "unit", script.split(os.sep)[-2] + ".log")
     os.makedirs(os.path.dirname(log_path), exist_ok=True)
     open(log_path, "w").close()
-    env = dict(os.environ, CUR_SIM_CACHE=cache_dir(), CUR_WALL_LIMIT=str(WALL_LIMIT))
+    group = "unit." + script.split(os.sep)[-2]
+    env = dict(os.environ, CUR_SIM_CACHE=cache_dir(group), CUR_WALL_LIMIT=str(WALL_LIMIT))
     code, wall, cpu = run_command(f"bash {script}", log_path, env)
+    drop_images(group, log)
     with open(log_path) as f:
         text = f.read()
     tail = (text.strip().splitlines() or ["no output"])[-1]
@@ -349,17 +373,20 @@ class Scheduler:
     run of its group.
     """
 
-    def __init__(self, jobs):
+    def __init__(self, jobs, group_done=None):
         self.jobs = jobs
+        self.group_done = group_done
         self.cond = threading.Condition()
         self.pending = []
         self.running = 0
         self.warm = set()
         self.warming = set()
+        self.left = {}
         self.crashed = []
 
     def add(self, name, cost, group, action):
         self.pending.append(dict(name=name, cost=cost, group=group, action=action))
+        self.left[group] = self.left.get(group, 0) + 1
 
     def _next(self):
         best, best_key = None, None
@@ -390,10 +417,13 @@ class Scheduler:
         finally:
             with self.cond:
                 self.running -= 1
+                self.left[item["group"]] -= 1
                 if item["group"] is not None:
                     self.warm.add(item["group"])
                     self.warming.discard(item["group"])
                 self.cond.notify_all()
+            if item["group"] is not None and not self.left[item["group"]] and self.group_done:
+                self.group_done(item["group"])
 
     def allowed(self):
         """Jobs allowed now: more when CI hands this stage the cores of a stage that ended."""
@@ -511,7 +541,7 @@ def main():
 
     results = []
     measured = []
-    scheduler = Scheduler(args.jobs)
+    scheduler = Scheduler(args.jobs, group_done=lambda group: drop_images(group, log))
 
     def report(name, ok, msg):
         with lock:
@@ -566,10 +596,9 @@ def main():
                 msg += f"; {note}"
             report(t["name"], ok, msg)
 
-        group_extra = "random_init" if t.get("random_init") else ""
         for build in builds:
             cost = times.get((t["name"], build), DEFAULT_SECONDS)
-            scheduler.add(t["name"], cost, (build, group_extra),
+            scheduler.add(t["name"], cost, image_group(build, t.get("random_init")),
                           lambda build=build, one=one: one(build=build))
 
     start = time.time()
