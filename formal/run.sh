@@ -118,7 +118,7 @@ for entry in "${tasks[@]}"; do
     echo "PASS: $name $task: $kind, $seconds s, $cpu s of processor time"
   else
     echo "FAIL: $name $task: $kind, exit $rc, $seconds s, log $log"
-    grep -E "failed assertion|[Uu]nreached cover|ERROR|Error" "$log" | head -5 | sed 's/^/  /'
+    grep -E "failed assertion|[Uu]nreached cover|ERROR|Error|Killed|No space left|fatal error" "$log" | head -5 | sed 's/^/  /'
     failed=1
   fi
 done
