@@ -418,11 +418,12 @@ class Scheduler:
             with self.cond:
                 self.running -= 1
                 self.left[item["group"]] -= 1
+                finished = item["group"] is not None and not self.left[item["group"]]
                 if item["group"] is not None:
                     self.warm.add(item["group"])
                     self.warming.discard(item["group"])
                 self.cond.notify_all()
-            if item["group"] is not None and not self.left[item["group"]] and self.group_done:
+            if finished and self.group_done:
                 self.group_done(item["group"])
 
     def allowed(self):
