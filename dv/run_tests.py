@@ -148,6 +148,17 @@ def times_from_log(log_path, out_path):
     return bad
 
 
+def resources():
+    """Free disk of the build folder and available memory, for the lines after a failure."""
+    free = shutil.disk_usage(BUILD_DIR).free // 2**20
+    available = "unknown"
+    with open("/proc/meminfo") as f:
+        for line in f:
+            if line.startswith("MemAvailable:"):
+                available = int(line.split()[1]) // 1024
+    return f"{free} MB free disk, {available} MB available memory"
+
+
 def process_tree(root):
     """A process and all of its descendants, read from /proc."""
     children = {}
@@ -548,6 +559,8 @@ def main():
         with lock:
             results.append((name, ok, msg))
         log(f"{'PASS' if ok else 'FAIL'} {name}: {msg}")
+        if not ok:
+            log(f"  {resources()}")
 
     # Reference model against SoftFloat and a scalar float32 loop
     def model_selfcheck():
