@@ -8,6 +8,8 @@ import json
 import os
 import re
 import shlex
+import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -43,7 +45,7 @@ CELL_MODELS = []
 RECORDS = []
 
 
-def simulator_command(files, defines, plusargs, seed, workdir, extra=""):
+def simulator_command(files, defines, plusargs, seed, workdir, cache, extra=""):
     """The one place that names the simulator: the CUR_SIM template from the environment."""
     template = os.environ.get("CUR_SIM")
     if not template:
@@ -54,14 +56,34 @@ def simulator_command(files, defines, plusargs, seed, workdir, extra=""):
     if extra:
         plus = plus + " " + extra
     return template.format(files=files, top=TOP, defines=defines, plusargs=plus,
-                           seed=seed, workdir=workdir, cache=cache_dir())
+                           seed=seed, workdir=workdir, cache=cache)
 
 
-def cache_dir():
-    """Folder where the simulator keeps each build's compiled image between runs."""
-    path = os.path.relpath(os.path.join(BUILD_DIR, "cache"), ROOT)
+def cache_dir(group):
+    """Folder where the simulator keeps the compiled images of one group of runs between runs."""
+    path = os.path.relpath(os.path.join(BUILD_DIR, "cache", group), ROOT)
     os.makedirs(os.path.join(ROOT, path), exist_ok=True)
     return path
+
+
+def image_group(build, random_init):
+    """Name of the runs that share one compiled image."""
+    return build + (".random_init" if random_init else "") + (".gls" if NETLIST else "")
+
+
+def drop_images(group, log):
+    """Delete a group's images once its runs are done, when CUR_DROP_IMAGES is set.
+
+    CI sets it, because the images of a full test stage took 5.1 GB of disk and no run needs them
+    after the stage. Elsewhere they are kept to save the compile of the next run.
+    """
+    if os.environ.get("CUR_DROP_IMAGES") != "1":
+        return
+    path = os.path.join(BUILD_DIR, "cache", group)
+    size = sum(os.path.getsize(os.path.join(folder, name))
+               for folder, _, names in os.walk(path) for name in names)
+    shutil.rmtree(path, ignore_errors=True)
+    log(f"  images of {group} deleted ({size / 1e6:.0f} MB)")
 
 
 def load_times():
@@ -126,6 +148,51 @@ def times_from_log(log_path, out_path):
     return bad
 
 
+def resources():
+    """Free disk of the build folder and available memory, for the lines after a failure."""
+    free = shutil.disk_usage(BUILD_DIR).free // 2**20
+    available = "unknown"
+    with open("/proc/meminfo") as f:
+        for line in f:
+            if line.startswith("MemAvailable:"):
+                available = int(line.split()[1]) // 1024
+    return f"{free} MB free disk, {available} MB available memory"
+
+
+def process_tree(root):
+    """A process and all of its descendants, read from /proc."""
+    children = {}
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat") as f:
+                parent = int(f.read().rsplit(")", 1)[1].split()[1])
+        except (OSError, IndexError, ValueError):
+            continue
+        children.setdefault(parent, []).append(int(entry))
+    found, todo = [], [root]
+    while todo:
+        pid = todo.pop()
+        found.append(pid)
+        todo.extend(children.get(pid, []))
+    return found
+
+
+def stop_tree(root):
+    """Kill a run with every process that it started.
+
+    A wrapper script killed alone leaves its simulator running. Stop the whole tree first, so that
+    no process can start another between the listing and the kill.
+    """
+    for sig in (signal.SIGSTOP, signal.SIGKILL):
+        for pid in process_tree(root):
+            try:
+                os.kill(pid, sig)
+            except ProcessLookupError:
+                pass
+
+
 def run_command(cmd, log_path, env=None, cwd=ROOT, limit=WALL_LIMIT):
     """Run one shell command with its output in a log; return (exit code, wall s, CPU s)."""
     start = time.time()
@@ -133,7 +200,7 @@ def run_command(cmd, log_path, env=None, cwd=ROOT, limit=WALL_LIMIT):
         # Stay in the runner's process group, so that a stop of the runner stops every run
         proc = subprocess.Popen(f"exec {cmd}", shell=True, cwd=cwd, stdout=out,
                                 stderr=subprocess.STDOUT, env=env)
-        timer = threading.Timer(limit, proc.kill)
+        timer = threading.Timer(limit, stop_tree, args=(proc.pid,))
         timer.start()
         _, status, usage = os.wait4(proc.pid, 0)
         timer.cancel()
@@ -172,7 +239,8 @@ def first_failure(text):
     """The first error of a log with the two lines after it."""
     lines = text.splitlines()
     for n, line in enumerate(lines):
-        if re.match(r"^(ERROR|Error|%Error|FATAL|TB FAIL)", line) or re.search(r":\d+: error:", line):
+        if re.match(r"^(ERROR|Error|%Error|FATAL|TB FAIL)", line) or \
+                re.search(r":\d+: error:|Killed|No space left|internal compiler error|fatal error", line):
             return " | ".join(x.strip() for x in lines[n:n + 3] if "Time:" not in x)
     return ""
 
@@ -217,7 +285,8 @@ def run_sim(test, build, seed, log):
     if NETLIST:
         defines += f" +define+CUR_GLS_TOP=cur_build_{build}"
     try:
-        cmd = simulator_command(build_files(build), defines, plusargs, seed, rel, extra)
+        cache = cache_dir(image_group(build, test.get("random_init")))
+        cmd = simulator_command(build_files(build), defines, plusargs, seed, rel, cache, extra)
     except RuntimeError as exc:
         return False, str(exc), workdir, 0, 0
     log(f"  {test['name']} [{build}] seed {seed}: simulating")
@@ -291,12 +360,19 @@ def run_unit(script, log):
     log_path = os.path.join(BUILD_DIR, "unit", script.split(os.sep)[-2] + ".log")
     os.makedirs(os.path.dirname(log_path), exist_ok=True)
     open(log_path, "w").close()
-    env = dict(os.environ, CUR_SIM_CACHE=cache_dir(), CUR_WALL_LIMIT=str(WALL_LIMIT))
+    group = "unit." + script.split(os.sep)[-2]
+    env = dict(os.environ, CUR_SIM_CACHE=cache_dir(group), CUR_WALL_LIMIT=str(WALL_LIMIT))
     code, wall, cpu = run_command(f"bash {script}", log_path, env)
+    drop_images(group, log)
     with open(log_path) as f:
-        tail = (f.read().strip().splitlines() or ["no output"])[-1]
+        text = f.read()
+    tail = (text.strip().splitlines() or ["no output"])[-1]
     if code is None:
         return False, f"stopped at the wall-clock limit of {WALL_LIMIT} s", wall, cpu
+    if code != 0:
+        detail = first_failure(text)
+        if detail and detail not in tail:
+            tail = f"{detail} | {tail}"
     return code == 0, f"{tail} ({wall:.0f} s, {cpu:.0f} s CPU)", wall, cpu
 
 
@@ -308,17 +384,20 @@ class Scheduler:
     run of its group.
     """
 
-    def __init__(self, jobs):
+    def __init__(self, jobs, group_done=None):
         self.jobs = jobs
+        self.group_done = group_done
         self.cond = threading.Condition()
         self.pending = []
         self.running = 0
         self.warm = set()
         self.warming = set()
+        self.left = {}
         self.crashed = []
 
     def add(self, name, cost, group, action):
         self.pending.append(dict(name=name, cost=cost, group=group, action=action))
+        self.left[group] = self.left.get(group, 0) + 1
 
     def _next(self):
         best, best_key = None, None
@@ -349,10 +428,14 @@ class Scheduler:
         finally:
             with self.cond:
                 self.running -= 1
+                self.left[item["group"]] -= 1
+                finished = item["group"] is not None and not self.left[item["group"]]
                 if item["group"] is not None:
                     self.warm.add(item["group"])
                     self.warming.discard(item["group"])
                 self.cond.notify_all()
+            if finished and self.group_done:
+                self.group_done(item["group"])
 
     def allowed(self):
         """Jobs allowed now: more when CI hands this stage the cores of a stage that ended."""
@@ -470,12 +553,14 @@ def main():
 
     results = []
     measured = []
-    scheduler = Scheduler(args.jobs)
+    scheduler = Scheduler(args.jobs, group_done=lambda group: drop_images(group, log))
 
     def report(name, ok, msg):
         with lock:
             results.append((name, ok, msg))
         log(f"{'PASS' if ok else 'FAIL'} {name}: {msg}")
+        if not ok:
+            log(f"  {resources()}")
 
     # Reference model against SoftFloat and a scalar float32 loop
     def model_selfcheck():
@@ -525,10 +610,9 @@ def main():
                 msg += f"; {note}"
             report(t["name"], ok, msg)
 
-        group_extra = "random_init" if t.get("random_init") else ""
         for build in builds:
             cost = times.get((t["name"], build), DEFAULT_SECONDS)
-            scheduler.add(t["name"], cost, (build, group_extra),
+            scheduler.add(t["name"], cost, image_group(build, t.get("random_init")),
                           lambda build=build, one=one: one(build=build))
 
     start = time.time()
