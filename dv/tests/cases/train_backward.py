@@ -1,5 +1,7 @@
 # Backward jobs: update order per row, hazard entries, errors, reset and forward jobs between them
 
+import os
+
 import bwd_model as bm
 import bwd_scenario as bs
 import sls_model as m
@@ -395,13 +397,30 @@ def bwd_compare_builds(s):
     s.max_cycles = 3000000
 
 
+def release_probes(s, probes, least):
+    """Have the testbench time each job given as (row, row read just before the row's second
+    update), and require that in at least `least` jobs the second update was looked up in the
+    cycle that the first one's write response released the row's entry."""
+    s.metrics["release_in_lookup"] = dict(label="updates looked up in their entry's release cycle",
+                                          op=">=", limit=least, unit="jobs")
+    finish = s.finish
+
+    def finish_with_probes(workdir):
+        finish(workdir)
+        with open(os.path.join(workdir, "release.txt"), "w") as f:
+            for row, previous in probes:
+                f.write(f"{row:x} {previous:x}\n")
+    s.finish = finish_with_probes
+
+
 def same_row_release(s):
     # Every index on one row: each update is released by the write response of the one before
     s.memory_timing(20, 20, 0, 0, 0)
     s.check_ids()
     latencies = list(range(1, 9)) + [40, 300]
     delays = list(range(0, 210, 7))
-    s.setup_ring(0, desc_size=2 * len(latencies) + len(delays) + 3, cpl_size=4)
+    counts = list(range(67, 84))
+    s.setup_ring(0, desc_size=2 * len(latencies) + len(delays) + len(counts) + 3, cpl_size=4)
 
     def one_row_job(bags, opt):
         table = bs.Table(s, rows=16, dim=16, stride=64)
@@ -415,8 +434,8 @@ def same_row_release(s):
         for opt in (bm.OPT_SGD, bm.OPT_ADAGRAD):
             one_row_job([[5] * 24, [5] * 8], opt)
 
-    # Bag 1's gradient row arrives a chosen time after bag 0's, so its index meets the release
-    # of bag 0's update at one of the delays
+    # Bag 1's gradient row arrives a chosen time after bag 0's. Bag 0's row read returns behind
+    # it on port 0, so bag 1's index parks at every delay and is woken by the release.
     s.write_timing(aw_gap=0, w_gap=0, b_min=4, b_max=4)
     for delay in delays:
         table = bs.Table(s, rows=16, dim=16, stride=64)
@@ -427,8 +446,22 @@ def same_row_release(s):
         s.submit(0, [job])
         s.expect_records(0, 1)
 
-    # Single-index bags at random read and response latencies
+    # Bag 1 updates other rows, looked up one a cycle, before two more updates of row 5, so that
+    # its first row 5 index meets bag 0's release at one of the counts. At these latencies the
+    # lookup falls in the release cycle after 75 other rows, and the counts reach 8 cycles on
+    # either side of it.
     s.slow(1, 0, 0)
+    probes = []
+    for count in counts:
+        table = bs.Table(s, rows=16 + count, dim=16, stride=64)
+        table.watch(s, states=[5])
+        others = list(range(16, 16 + count))
+        s.submit(0, [bs.Job(s, [[5], others + [5, 5]], 0, table=table)])
+        s.expect_records(0, 1)
+        probes.append((table.row_addr(5), table.row_addr(others[-1])))
+    release_probes(s, probes, least=1)
+
+    # Single-index bags at random read and response latencies
     s.memory_timing(20, 200, 0, 0, 0)
     s.write_timing(aw_gap=0, w_gap=0, b_min=1, b_max=40)
     for opt in (bm.OPT_SGD, bm.OPT_ADAGRAD):
@@ -484,7 +517,7 @@ TESTS = [
          build=bwd_compare_builds, compare_builds=True,
          doc="the same backward jobs give the model's images on the smallest and largest builds"),
     dict(name="same_row_release", builds=BACKWARD_ONLY, seed=314, build=same_row_release,
-         doc="one row, write responses of 1 to 300 cycles, staggered bags (ordering model case)"),
+         doc="one row, write responses of 1 to 300 cycles, staggered bags, an update in its release cycle"),
     dict(name="bwd_inflight", builds=["train"], seed=315, build=bwd_inflight,
          doc="read-modify-writes in flight with a 400-cycle memory"),
 ]
