@@ -345,10 +345,13 @@ def train_snoop_forward(s):
     row's first line is often invalid from the write behind the row before it while the write
     behind the row itself is snooped during its lookup. Two rounds of 16 bags read down to
     k - 6 and two rounds of 48 bags down to k - 14, because a four-port build reads several
-    bags ahead of its writes and a one-port build does not. Reads take their data at the AR. After
-    each round a second job reads the pooled rows as its table and must see them, which a fill
-    kept from before a write would hide."""
-    observe(s, looked=1)
+    bags ahead of its writes and a one-port build does not. A last round of 48 bags reads one
+    such row four times a bag, which keeps it in every port's cache, and writes every pooled row
+    into the same bytes behind it, so that each write lands on the row's last line while a read
+    that hits the lines before it is still looked up. Reads take their data at the AR. After each
+    round a second job reads the pooled rows as its table and must see them, which a fill kept
+    from before a write would hide."""
+    observe(s, looked=10)
     fast_writes(s)
     s.tready(100)
     s.check_ids()
@@ -374,6 +377,18 @@ def train_snoop_forward(s):
         # The pooled rows as a table, and the rows again
         run_measured(s, f"pooled{k}", [pooled.job(s, [[i] for i in range(rows)] * 2),
                                        table.job(s, [[i] for i in range(rows)])])
+
+    # Write every pooled row to the same bytes, which is allowed since all of them are equal. Delay
+    # the responses by 20 to 80 cycles, because on a one-port build the reads of the next bags
+    # start about when a pooled row is written and, with faster responses, look the line up after
+    # the snoop.
+    s.write_timing(aw_gap=0, w_gap=0, b_min=20, b_max=80)
+    base = s.alloc.alloc(stride + 2 * PAGE, PAGE) + 32
+    table = SharedTable(s, rows=1, dim=dim, stride=stride, base=base)
+    pooled = SharedTable(s, rows=1, dim=dim, stride=stride, base=base + size)
+    s.submit(0, [table.job(s, [[0] * 4] * 48, log2_chunk=4, out_base=pooled.base, out_stride=0)])
+    s.expect_records(0, 1)
+    run_measured(s, "hot", [pooled.job(s, [[0]] * 2), table.job(s, [[0]])])
     s.max_cycles = 2000000
 
 
