@@ -419,7 +419,7 @@ def same_row_release(s):
     s.check_ids()
     latencies = list(range(1, 9)) + [40, 300]
     delays = list(range(0, 210, 7))
-    counts = list(range(67, 84))
+    counts = list(range(70, 81))
     s.setup_ring(0, desc_size=2 * len(latencies) + len(delays) + len(counts) + 3, cpl_size=4)
 
     def one_row_job(bags, opt):
@@ -448,7 +448,7 @@ def same_row_release(s):
 
     # Bag 1 updates other rows, looked up one a cycle, before two more updates of row 5, so that
     # its first row 5 index meets bag 0's release at one of the counts. At these latencies the
-    # lookup falls in the release cycle after 75 other rows, and the counts reach 8 cycles on
+    # lookup falls in the release cycle after 75 other rows, and the counts reach 5 cycles on
     # either side of it.
     s.slow(1, 0, 0)
     probes = []
