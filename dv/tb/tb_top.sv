@@ -714,7 +714,18 @@ module tb_top;
     // Assert reset with an edge before the first clock edge, so no flop starts unknown
     rst_n   = 1'b1;
     apb_req = '0;
+
+    // Start the reset synchronizer high so that its output falls with the edge below. From a
+    // random two-state start it can begin low, and then the flops it clears see no edge and keep
+    // their start values up to the first clock edge, where silicon clears them on the level. A
+    // netlist starts unknown and needs no help.
+`ifndef CUR_GLS_TOP
+    force dut.u_rst_sync.sync_q = '1;
+    #1 release dut.u_rst_sync.sync_q;
+    rst_n = 1'b0;
+`else
     #1 rst_n = 1'b0;
+`endif
     mark  = 0;
     steps = 0;
     void'($value$plusargs("max_cycles=%d", max_cycles));
