@@ -121,6 +121,21 @@ def fill_and_hit(s, name, table, first, last):
     s.cmd("CPINNED", f"{name}_again", first, last)
 
 
+def pinned_under_stream(s, name, table, stream):
+    """Fill a window's table of one-line rows, then push every line of a stream table through the
+    sets and read the table again. No line that a port filled may come from memory again, because
+    the window pins each of them."""
+    first, last = table.line_span(0, table.rows)
+    run_measured(s, f"{name}_fill", [table.job(s, [[int(i)] for i in s.rng.permutation(table.rows)])])
+    s.cmd("CHITS", f"{name}_fill", 0, 0)
+    no_overflow(s)
+    order = [int(i) for i in s.rng.permutation(stream.rows)]
+    again = [int(i) for i in s.rng.permutation(table.rows)]
+    run_measured(s, f"{name}_stream", [stream.job(s, [order[k:k + 16] for k in range(0, len(order), 16)]),
+                                       table.job(s, [again[k:k + 8] for k in range(0, len(again), 8)])])
+    s.cmd("CPINNED", f"{name}_stream", first, last)
+
+
 def overlap(s):
     """Forward jobs on two rings, and backward jobs whose writes are snooped on training builds,
     run under random memory timing and backpressure on every port while invalidate, unpin,
@@ -214,6 +229,21 @@ def overlap(s):
         run_measured(s, "kept", [c.job(s, [[row], others + [row]])])
         s.cmd("CHITS", "kept", 10, 10)
         s.slverr_clear()
+
+    # Windows above 4 GB and across the top of the address space
+    s.cache_command(CMD_INVALIDATE | CMD_UNPIN)
+    s.write(pin_reg(3, PIN_CTRL), 0)
+    high_base = (0x5A5A << 32) + m.LINE * int(s.rng.integers(0, 1 << 20))
+    high = SharedTable(s, rows=3 * sets, dim=16, base=high_base)
+    wrapped = SharedTable(s, rows=3 * sets, dim=16)
+    stream = SharedTable(s, rows=4 * lines, dim=16)
+    s.pin_window(2, high.base, 3 * sets)
+    pinned_under_stream(s, "high", high, stream)
+    s.cache_command(CMD_INVALIDATE | CMD_UNPIN)
+    below = int(s.rng.integers(1, 64))
+    s.pin_window(2, (1 << 64) - m.LINE * below, below + wrapped.line_span(0, wrapped.rows)[1] // m.LINE + 1)
+    pinned_under_stream(s, "wrapped", wrapped, stream)
+    s.write(pin_reg(2, PIN_CTRL), 0)
 
     # Reset in mid-traffic, with a command close before it
     busy_timing(s)
