@@ -69,11 +69,13 @@ def storm(s, count, windows):
 
 
 def forward_jobs(s, table, count, bags, hot):
+    """Hot jobs, one in eight of them no-allocate and one in eight invalidating before start."""
     jobs = []
     for _ in range(count):
         jobs.append(table.job(s, hot_bags(s.rng, bags, 0, 40, table.rows, hot, 0.7),
                               log2_chunk=int(s.rng.integers(4, 7)), pool=pick(s, POOLS),
-                              out_fmt=pick(s, OUTS)))
+                              out_fmt=pick(s, OUTS), cache_no_alloc=bool(s.rng.random() < 0.125),
+                              cache_invalidate=bool(s.rng.random() < 0.125)))
     return jobs
 
 
