@@ -163,6 +163,7 @@ def overlap(s):
     a = SharedTable(s, rows=8 * lines, dim=32, row_fmt=m.ROW_FP16)
     b = SharedTable(s, rows=800, dim=70, stride=300, skew=12)
     c = SharedTable(s, rows=3 * sets, dim=16)
+    wide = SharedTable(s, rows=12, dim=1024, stride=4096 + 2048, skew=int(s.rng.integers(0, 4)) * 16)
     c_first, c_last = c.line_span(0, c.rows)
     windows = [(0, a, hot_a), (1, b, 40)]
     s.pin_window(0, a.base, hot_a // 2)
@@ -172,6 +173,11 @@ def overlap(s):
         adagrad = bs.Table(s, rows=64, dim=32, table_format=bm.TABLE_BF16, stride=64)
         windows.append((2, SharedTable(s, rows=128, dim=16, base=sgd.base), 64))
         s.pin_window(2, sgd.base, 64)
+
+    # Rows of 64 lines and more, so that commands land in the middle of their lookups
+    def wide_job(count):
+        return wide.job(s, [[int(i) for i in s.rng.integers(0, wide.rows, int(s.rng.integers(1, 4)))]
+                            for _ in range(count)], log2_chunk=4, pool=pick(s, POOLS))
 
     def backward(table, optimizer, count):
         return bs.Job(s, hot_bags(s.rng, count, 1, 12, table.rows, 16, 0.6), 0, table=table,
@@ -187,6 +193,7 @@ def overlap(s):
         jobs0[1:1] = [backward(sgd, bm.OPT_SGD, 16), reader(sgd, 12), backward(adagrad, bm.OPT_ADAGRAD, 12)]
         jobs0.append(reader(adagrad, 8))
     jobs1 = forward_jobs(s, b, 2, 20, 40)
+    jobs1.insert(1, wide_job(10))
     s.cache_mark()
     results = s.submit(0, jobs0) + s.submit(1, jobs1)
     storm(s, int(s.rng.integers(8, 15)), windows)
@@ -206,8 +213,9 @@ def overlap(s):
     jobs1 = forward_jobs(s, b, 2, 16, 40)
     for job in jobs1:
         job.bags[int(s.rng.integers(0, len(job.bags)))].append(bad_row)
+    jobs1.append(wide_job(8))
     results = s.submit(0, jobs0) + s.submit(1, jobs1)
-    assert all(r.status == m.ST_READ_ERROR for r in results[len(jobs0):])
+    assert all(r.status == m.ST_READ_ERROR for r in results[len(jobs0):-1])
     storm(s, int(s.rng.integers(5, 10)), windows)
     s.expect_records(0, len(jobs0), image=False)
     s.expect_records(1, len(jobs1))
