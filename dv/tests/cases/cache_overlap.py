@@ -327,4 +327,6 @@ TESTS = [
     dict(name="cache_overlap_reset", builds=BUILDS, seed=341, build=overlap,
          doc="commands, window writes, row errors and backpressure on every port overlap, then reset "
              "under cache traffic: outputs, identity, no line left valid or pinned"),
+    dict(name="cache_overlap_reset_range", builds=["largest", "two_ports", "reads64", "train_largest"],
+         seed=342, build=overlap, outside_ci=True, doc="as cache_overlap_reset on other builds with a cache"),
 ]
