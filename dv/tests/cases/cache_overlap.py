@@ -106,7 +106,7 @@ def no_overflow(s):
         s.read(counter_reg(p, 0x8), 0)
 
 
-def fill_and_hit(s, name, table, first, last):
+def fill_and_hit(s, name, table, first, last, ring=0):
     """Read every row of a table of one-line rows twice. The first pass must hit nothing, and on
     a one-port build the second must hit every beat. On any build no line that a port read in
     the first pass may be read from memory by that port in the second, because the window pins
@@ -114,10 +114,10 @@ def fill_and_hit(s, name, table, first, last):
     def once():
         return table.job(s, [[int(i)] for i in s.rng.permutation(table.rows)])
 
-    beats = run_measured(s, f"{name}_fill", [once()])
+    beats = run_measured(s, f"{name}_fill", [once()], ring=ring)
     s.cmd("CHITS", f"{name}_fill", 0, 0)
     no_overflow(s)
-    run_measured(s, f"{name}_again", [once()])
+    run_measured(s, f"{name}_again", [once()], ring=ring)
     if ports(s) == 1:
         s.cmd("CHITS", f"{name}_again", beats, beats)
     s.cmd("CPINNED", f"{name}_again", first, last)
@@ -323,10 +323,31 @@ def overlap(s):
     s.max_cycles = 4000000
 
 
+def cold_start(s):
+    """From a random state of every flop, the power-up reset must leave the cache registers at
+    their reset values and no line valid, pinned or blocked, with no invalidation before the
+    first reads. The overlap test follows."""
+    s.row_beats_exact = False
+    check_cleared(s)
+    fast_timing(s)
+    s.setup_ring(2, desc_size=4, cpl_size=4)
+    cold = SharedTable(s, rows=3 * cache_lines(s) // 4, dim=16)
+    s.cache_enable(True)
+    s.pin_window(3, cold.base, cold.rows)
+    first, last = cold.line_span(0, cold.rows)
+    fill_and_hit(s, "cold", cold, first, last, ring=2)
+    s.write(pin_reg(3, PIN_CTRL), 0)
+    overlap(s)
+
+
 TESTS = [
     dict(name="cache_overlap_reset", builds=BUILDS, seed=341, build=overlap,
          doc="commands, window writes, row errors and backpressure on every port overlap, then reset "
              "under cache traffic: outputs, identity, no line left valid or pinned"),
     dict(name="cache_overlap_reset_range", builds=["largest", "two_ports", "reads64", "train_largest"],
          seed=342, build=overlap, outside_ci=True, doc="as cache_overlap_reset on other builds with a cache"),
+    dict(name="cache_overlap_random_init", builds=["reduced", "train_reduced"], seed=343, build=cold_start,
+         random_init=True, outside_ci=True,
+         doc="from a random state of every flop: no line valid before the first invalidation, then "
+             "cache_overlap_reset"),
 ]
