@@ -715,10 +715,10 @@ module tb_top;
     rst_n   = 1'b1;
     apb_req = '0;
 
-    // Start the reset synchronizer high so that its output falls with the edge below. From a
-    // random two-state start it can begin low, and then the flops it clears see no edge and keep
-    // their start values up to the first clock edge, where silicon clears them on the level. A
-    // netlist starts unknown and needs no help.
+    // Start the reset synchronizer high so that its output falls at the edge below. A random
+    // two-state start can leave that output low, and then the flops it clears keep their start
+    // values up to the first clock edge, while silicon clears them as soon as the reset is low.
+    // A netlist starts from X, where the fall from X clears them, and is left alone.
 `ifndef CUR_GLS_TOP
     force dut.u_rst_sync.sync_q = '1;
     #1 release dut.u_rst_sync.sync_q;
