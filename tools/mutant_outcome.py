@@ -1,0 +1,87 @@
+#!/usr/bin/env python3
+"""Mutant test simulation outcome"""
+
+import os
+import re
+import sys
+
+ASSERTION = re.compile(r"^ERROR: (\S+):(\d+): \[ProcAssertFail\] (immediate|concurrent) assertion failed")
+TAGGED = re.compile(r"^(?:ERROR|FATAL): (\S+):(\d+): \[([A-Za-z]\w*)\] (.*)$")
+USER = re.compile(r"^(ERROR|FATAL): (\S+):(\d+): (.*)$")
+TOOL_ERROR = re.compile(r"^(\S+):(\d+): error: (.*)$|^poppy: error: (.*)$")
+SCOPE = re.compile(r"^\s+Time: (\d+)\s+Scope: (\S+)")
+
+
+def read(path):
+    try:
+        with open(path, errors="replace") as f:
+            return f.read()
+    except OSError:
+        return None
+
+
+def first_tool_error(lines):
+    for line in lines:
+        if TOOL_ERROR.match(line):
+            return line.strip()
+    return "no error line"
+
+
+def outcome(run):
+    """Kind, place and message of one run."""
+    log = read(os.path.join(run, "log"))
+    status = read(os.path.join(run, "status"))
+    code = read(os.path.join(run, "exit"))
+    if code is None or log is None:
+        return "cut", "-", "no exit code, so the run was stopped from outside"
+    code = int(code.strip())
+    lines = log.splitlines()
+    if status is None:
+        return "unparsed", "-", f"exit code {code} and no end status: {first_tool_error(lines)}"
+    ends = status.split("\n")
+    first = ends[0].split()
+    ended = ends[1].split() if len(ends) > 1 and ends[1].strip() else []
+
+    # Sort out runs that never reached their own end
+    if first[:1] == ["refused"]:
+        return "refused", "-", first_tool_error(lines)
+    if not ended or code >= 124:
+        return "cut", "-", f"exit code {code}, end status {' '.join(ended) or 'missing'}"
+    if ended[0] == "fault":
+        return "fault", "-", first_tool_error(lines)
+    if ended[0] not in ("finish", "fatal"):
+        return "unparsed", "-", f"end status {' '.join(ended)}"
+    if code == 0:
+        if first[:2] != ["ran", "0"]:
+            return "unparsed", "-", f"exit code 0 with status {' '.join(first)}"
+        return "pass", "-", "-"
+
+    # Name the first failure that the run printed
+    for n, line in enumerate(lines):
+        scope = SCOPE.match(lines[n + 1]) if n + 1 < len(lines) else None
+        where = f" (time {scope.group(1)}, scope {scope.group(2)})" if scope else ""
+        found = ASSERTION.match(line)
+        if found:
+            name = f" {scope.group(2)}" if scope else ""
+            when = f" at time {scope.group(1)}" if scope else ""
+            return "assertion", f"{found.group(1)}:{found.group(2)}", f"{found.group(3)} assertion{name} failed{when}"
+        found = TAGGED.match(line)
+        if found:
+            return "unparsed", f"{found.group(1)}:{found.group(2)}", line.strip()
+        found = USER.match(line)
+        if found:
+            kind = "error" if found.group(1) == "ERROR" else "fatal"
+            return kind, f"{found.group(2)}:{found.group(3)}", found.group(4).strip() + where
+        if TOOL_ERROR.match(line):
+            return "unparsed", "-", line.strip()
+    return "unparsed", "-", f"exit code {code} with no failure line"
+
+
+def main():
+    for run in sys.argv[1:]:
+        print("\t".join((run,) + outcome(run)))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
