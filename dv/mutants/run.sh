@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Run each mutant of the table on a copy of the tree against its test; a mutant is killed when the test fails
+# Mutant test runs
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -18,7 +18,7 @@ if [ -n "${MUTANT_TIMES_FROM:-}" ]; then
   {
     echo "# Seconds from start to kill of each mutant in a full run, longest first; the rows start in this order."
     echo "# Written by MUTANT_TIMES_FROM=$MUTANT_TIMES_FROM bash dv/mutants/run.sh"
-    sed -n -E 's/^([a-z0-9]+): killed .* \(([0-9]+) s\)$/\2 \1/p' "$MUTANT_TIMES_FROM" | sort -k1,1nr -k2,2 |
+    sed -n -E 's/^([a-z0-9]+): killed [^ ]+ [^ ]+ by [^ ]+ \(([0-9]+) s\).*$/\2 \1/p' "$MUTANT_TIMES_FROM" | sort -k1,1nr -k2,2 |
       awk '{ print $2, $1 }'
   } > "$times"
   rows=$(grep -vc '^#' "$times")
@@ -47,8 +47,52 @@ exit "\$status"
 WRAP
 chmod +x "$work/bin/timeout"
 
+# Testbench messages of a failed set-up rather than a failed check
+setup_failure='cannot open|cannot write|no test program given|no scenario in|bad scenario header|bad (load|row) line|unknown program command|no [+]dir'
+
+# List the outcome of every simulation of a test that has ended, oldest first, or with "all"
+# also of those still running or stopped from outside
+outcomes() {
+  local runs
+  if [ "${2:-}" = all ]; then
+    runs=$(ls -1dtr "$1"/sims/run.* 2> /dev/null)
+  else
+    runs=$(ls -1tr "$1"/sims/run.*/exit 2> /dev/null | xargs -r -n 1 dirname)
+  fi
+  [ -n "$runs" ] || return 0
+  "$python" "$root/tools/mutant_outcome.py" $runs
+}
+
+# Print the first run that a check of the testbench failed
+first_kill() {
+  outcomes "$1" | awk -F'\t' -v setup="$setup_failure" \
+    '($2 == "assertion" || $2 == "error" || $2 == "fatal") && $4 !~ setup { print; exit }'
+}
+
+# Name the check behind one outcome line
+check_name() {
+  local run kind place message
+  IFS=$'\t' read -r run kind place message <<< "$1"
+  case $kind:$message in
+    error:*watchdog* | fatal:*watchdog*) echo "cycle watchdog at $place: $message" ;;
+    assertion:*) echo "assertion at $place: $message" ;;
+    error:*) echo "\$error at $place: $message" ;;
+    fatal:*) echo "\$fatal at $place: $message" ;;
+  esac
+}
+
+# Keep a mutant's logs and remove its copy of the tree
+keep_logs() {
+  local id=$1 copy=$2 run=${3:-} result=$work/results/$1
+  cp "$copy/test.log" "$result.test.log" 2> /dev/null
+  cp "$copy/build.log" "$result.build.log" 2> /dev/null
+  outcomes "$copy" all | sed "s|$copy/||" > "$result.runs"
+  [ -n "$run" ] && cp "$run/log" "$result.sim.log"
+  rm -rf "$copy"
+}
+
 run_one() {
-  local id=$1 file=$2 line=$3 operator=$4 old=$5 new=$6 test=$7
+  local id=$1 file=$2 line=$3 operator=$4 test=$5
   local copy=$work/$id result=$work/results/$id
   rm -rf "$copy"
   mkdir -p "$copy"
@@ -65,6 +109,7 @@ run_one() {
       "$row_line" 2> /dev/null; then
       echo "gone" > "$result"
       echo "$id: line gone ($row_file:$row_line)"
+      rm -rf "$copy"
       return
     fi
   done < "$table"
@@ -77,6 +122,7 @@ run_one() {
       "syn/builds/cur_build_${variant#*:}.sv" >> "$copy/build.log" 2>&1); then
       echo "broken" > "$result"
       echo "$id: does not build"
+      keep_logs "$id" "$copy"
       return
     fi
     built=1
@@ -84,6 +130,7 @@ run_one() {
   if [ "$built" -eq 0 ]; then
     echo "broken" > "$result"
     echo "$id: $file is in no build's file list"
+    keep_logs "$id" "$copy"
     return
   fi
 
@@ -93,15 +140,21 @@ run_one() {
     *@*) cmd=("$python" dv/run_tests.py --only "${test%@*}" --build "${test#*@}" --jobs 1) ;;
     *) cmd=("$python" dv/run_tests.py --only "$test" --build default --jobs 1) ;;
   esac
+
+  # Run every simulation of the test through the wrapper that keeps its log and end status
   local start=$SECONDS test_pid
-  (cd "$copy" && PATH="$work/bin:$PATH" MUTANT_RUNS="$copy/runs" CUR_SIM="$sim" \
+  (cd "$copy" && PATH="$work/bin:$PATH" MUTANT_RUNS="$copy/runs" MUTANT_SIMS="$copy/sims" \
+    CUR_SIM="bash $root/tools/mutant_sim.sh $sim" CUR_WALL_LIMIT="$limit" \
     CUR_BUILD_DIR="$copy/build/dv" exec "$real_timeout" "$limit" "${cmd[@]}" > "$copy/test.log" 2>&1) &
   test_pid=$!
 
-  # Stop the test at its first run that fails on its own, which is already a kill. Timeout leads
-  # a process group of its own, which holds the test script and its simulations.
+  # Stop the test at the first simulation that a check of the testbench failed, which is
+  # already a kill. Timeout leads a process group of its own, which holds the test script and
+  # its simulations.
+  local kill_line=""
   while kill -0 "$test_pid" 2> /dev/null; do
-    if [ -f "$copy/runs" ] && awk '$1 >= 1 && $1 <= 123 { found = 1 } END { exit !found }' "$copy/runs"; then
+    kill_line=$(first_kill "$copy")
+    if [ -n "$kill_line" ]; then
       kill -TERM -- "-$test_pid" 2> /dev/null
       break
     fi
@@ -109,34 +162,59 @@ run_one() {
   done
   wait "$test_pid"
   local status=$?
+
+  # Stop any simulation left over after its runner stopped waiting for it
+  kill -KILL -- "-$test_pid" 2> /dev/null
   local cpu stat
   read -ra stat < "/proc/$BASHPID/stat"
   cpu=$(((stat[15] + stat[16]) / $(getconf CLK_TCK)))
-  echo "$((SECONDS - start)) $cpu" > "$result.seconds"
+  local seconds=$((SECONDS - start))
+  echo "$seconds $cpu" > "$result.seconds"
+  [ -n "$kill_line" ] || kill_line=$(first_kill "$copy")
 
-  # Sort the ending. A kill is a run that failed on its own; a run cut off by the wall-clock
-  # safety net or ended by a signal is no kill.
-  local own_failures=0 cut_off=0
-  if [ -f "$copy/runs" ]; then
-    own_failures=$(awk '$1 >= 1 && $1 <= 123' "$copy/runs" | wc -l)
-    cut_off=$(awk '$1 < 1 || $1 > 123' "$copy/runs" | wc -l)
+  # Sort the ending
+  local all refused others cut_off=0 runner=""
+  all=$(outcomes "$copy" all)
+  refused=$(awk -F'\t' '$2 == "refused" { print; exit }' <<< "$all")
+  others=$(awk -F'\t' -v setup="$setup_failure" '$2 != "pass" && $2 != "refused" {
+    if ($2 == "error" || $2 == "fatal") { if ($4 ~ setup) { $2 = "setup" } else next }
+    if ($2 == "assertion") next
+    print $2 ": " $4 }' <<< "$all" | sort -u | head -n 3 | paste -sd ';' -)
+  if [ -f "$copy/runs" ] && awk '$1 == 124 || $1 >= 128 { found = 1 } END { exit !found }' "$copy/runs"; then
+    cut_off=1
   fi
-  if grep -qE "simulator timed out|exit code (-[0-9]+|1(2[89]|[3-9][0-9])|2[0-9][0-9])," "$copy/test.log"; then
-    cut_off=$((cut_off + 1))
+  [ "$status" -eq 124 ] || [ "$status" -ge 128 ] && cut_off=1
+  grep -q "stopped at the wall-clock limit" "$copy/test.log" && cut_off=1
+
+  # The runner's own checks on a test whose simulations all passed
+  if [ -z "$kill_line" ] && [ -z "$refused" ] && [ -z "$others" ] && [ "$cut_off" -eq 0 ] && [ "$status" -ne 0 ]; then
+    runner=$(grep -E "^FAIL ${test%@*}: " "$copy/test.log" | grep -oE \
+      "(memory lines|beats) differ between builds|[^;]*: [0-9]+, expected [0-9]+|[^;]*requirement [<>]= [0-9.]+ \(missed\)" |
+      head -n 1 | sed 's/^ *//')
   fi
-  if [ "$status" -eq 0 ]; then
+
+  local kill_run=""
+  [ -n "$kill_line" ] && kill_run=$(cut -f1 <<< "$kill_line")
+  if [ -n "$kill_line" ]; then
+    echo "killed" > "$result"
+    echo "$id: killed $file:$line $operator by $test ($seconds s), $(check_name "$kill_line")"
+  elif [ -n "$runner" ]; then
+    echo "killed" > "$result"
+    echo "$id: killed $file:$line $operator by $test ($seconds s), runner check: $runner"
+  elif [ -n "$refused" ]; then
+    echo "broken" > "$result"
+    echo "$id: does not build in the simulator: $(cut -f4 <<< "$refused")"
+  elif [ "$status" -eq 0 ]; then
     echo "survived" > "$result"
     echo "$id: SURVIVED $file:$line $operator against $test"
-  elif [ "$own_failures" -gt 0 ]; then
-    echo "killed" > "$result"
-    echo "$id: killed $file:$line $operator by $test ($((SECONDS - start)) s)"
-  elif [ "$cut_off" -gt 0 ] || [ "$status" -eq 124 ] || [ "$status" -ge 128 ]; then
-    echo "survived" > "$result"
-    echo "$id: SURVIVED $file:$line $operator against $test (cut off by the wall-clock limit or a signal, no kill)"
+  elif [ "$cut_off" -eq 1 ]; then
+    echo "unresolved" > "$result"
+    echo "$id: NO VERDICT $file:$line $operator against $test: stopped by the wall-clock limit of $limit s or a signal, which is no kill${others:+ ($others)}"
   else
-    echo "killed" > "$result"
-    echo "$id: killed $file:$line $operator by $test ($((SECONDS - start)) s)"
+    echo "unresolved" > "$result"
+    echo "$id: NO VERDICT $file:$line $operator against $test: the test failed without a check of the testbench (${others:-$(grep -v '^ *$' "$copy/test.log" | tail -n 1)})"
   fi
+  keep_logs "$id" "$copy" "$kill_run"
 }
 
 # Prove an equivalent mutant equal to the original
@@ -182,7 +260,7 @@ for id in $order; do
   if [ "$equivalent" -eq 1 ]; then
     run_equiv "$id" < /dev/null &
   else
-    run_one "$id" "$file" "$line" "$operator" "$old" "$new" "$test" < /dev/null &
+    run_one "$id" "$file" "$line" "$operator" "$test" < /dev/null &
   fi
   running=$((running + 1))
 done
@@ -198,8 +276,9 @@ verdicts() {
 killed=$(verdicts | grep -cx killed)
 survived=$(verdicts | grep -cx survived)
 broken=$(verdicts | grep -cxE 'gone|broken')
+unresolved=$(verdicts | grep -cx unresolved)
 waived=$(verdicts | grep -cx waived)
 equivalent=$(verdicts | grep -cx equivalent)
-echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $waived waived, $broken not built or line gone"
+echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $unresolved with no verdict, $waived waived, $broken not built or line gone"
 echo "mutants: $(cat "$work"/results/*.seconds 2>/dev/null | awk '{ cpu += $2 } END { printf "%d", cpu }') s of processor time in the test runs"
-[ "$survived" -eq 0 ] && [ "$killed" -gt 0 ] && [ "$waived" -le 2 ]
+[ "$survived" -eq 0 ] && [ "$unresolved" -eq 0 ] && [ "$killed" -gt 0 ] && [ "$waived" -le 2 ]
