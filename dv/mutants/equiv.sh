@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Prove a mutant equivalent to the original unit with Yosys's equivalence passes
+# Mutant equivalence
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -7,20 +7,34 @@ id=$1
 row=$(awk -F'\t' -v id="$id" '$1 == id' dv/mutants/mutants.tsv)
 [ -n "$row" ] || { echo "$id: not in the table"; exit 1; }
 file=$(cut -f3 <<< "$row")
+line=$(cut -f4 <<< "$row")
 old=$(cut -f7 <<< "$row")
 new=$(cut -f8 <<< "$row")
 module=$(basename "$file" .sv)
-work=build/mutants/equiv/$id
+work=${MUTANT_WORK:-build/mutants}/equiv/$id
 rm -rf "$work"
-mkdir -p "$work"
+mkdir -p "$work/tree"
 
-# Write the original and the mutant as two modules
-line=$(cut -f4 <<< "$row")
-python3 dv/mutants/apply.py "$file" "$work/gate.sv" "$old" "$new" "$line"
+# Apply the fault to a copy of the tree
+cp -r rtl syn tools "$work/tree"/
+python3 dv/mutants/apply.py "$file" "$work/tree/$file" "$old" "$new" "$line"
+list=rtl/cur_sls_infer.f
+grep -qx "$file" "$list" || list=rtl/cur_sls_train.f
+
+# Prove the mutant's synthesized netlist equal to the original RTL
+echo "$id: proving $module with the mutant of $file:$line against the original"
+if ! bash tools/mutant_equiv.sh "$module" "$list" . "$work/tree" "$work/netlist"; then
+  echo "$id: NOT proved equivalent by the equivalence checker (log $work/netlist/eqcheck.log)"
+  exit 1
+fi
+
+# Prove it again with Yosys's equivalence passes, on the original and the mutant as two modules
+cp "$work/tree/$file" "$work/gate.sv"
 sed "0,/module $module/s//module gold_unit/" "$file" > "$work/gold.sv"
 sed -i "0,/module $module/s//module gate_unit/" "$work/gate.sv"
+rm -rf "$work/tree"
 
-# The package, common cells, arithmetic and the unit's other modules
+# Read the package, common cells, arithmetic and the unit's other modules
 deps="rtl/cur_pkg.sv rtl/idx/cur_idx_pkg.sv rtl/update/cur_update_pkg.sv $(echo rtl/common/*.sv rtl/arith/*.sv)"
 for other in "$(dirname "$file")"/*.sv; do
   case $other in "$file" | */cur_idx_pkg.sv | */cur_update_pkg.sv) ;; *) deps="$deps $other" ;; esac
@@ -40,21 +54,20 @@ prepare() {
   printf 'equiv_make gold gate equiv\nhierarchy -top equiv\nequiv_simple -seq 2\nequiv_induct\nequiv_status -assert\n'
 } > "$work/equiv.ys"
 
-# Identical netlists after elaboration and optimization are a proof on their own
-echo "$id: proving $file equivalent to its mutant"
+# Take identical netlists after elaboration and optimization as a proof on their own
 for side in gold gate; do
   timeout 600 yosys -q -p "read_slang -D SYNTHESIS --top ${side}_unit $deps $work/$side.sv; \
     hierarchy -top ${side}_unit; proc; flatten; opt -full; rename ${side}_unit unit; \
     write_verilog -noattr $work/$side.net.v" > "$work/$side.net.log" 2>&1 || true
 done
 if [ -s "$work/gold.net.v" ] && cmp -s "$work/gold.net.v" "$work/gate.net.v"; then
-  echo "$id: equivalent (identical netlists)"
+  echo "$id: equivalent (equivalence checker, and identical Yosys netlists)"
   exit 0
 fi
 
 if timeout 600 yosys -q -s "$work/equiv.ys" > "$work/equiv.log" 2>&1; then
-  echo "$id: equivalent"
+  echo "$id: equivalent (equivalence checker and Yosys)"
 else
-  echo "$id: NOT proved equivalent (log $work/equiv.log)"
+  echo "$id: NOT proved equivalent by Yosys, though the equivalence checker proved it (log $work/equiv.log)"
   exit 1
 fi
