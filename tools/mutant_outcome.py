@@ -27,36 +27,8 @@ def first_tool_error(lines):
     return "no error line"
 
 
-def outcome(run):
-    """Kind, place and message of one run."""
-    log = read(os.path.join(run, "log"))
-    status = read(os.path.join(run, "status"))
-    code = read(os.path.join(run, "exit"))
-    if code is None or log is None:
-        return "cut", "-", "no exit code, so the run was stopped from outside"
-    code = int(code.strip())
-    lines = log.splitlines()
-    if status is None:
-        return "unparsed", "-", f"exit code {code} and no end status: {first_tool_error(lines)}"
-    ends = status.split("\n")
-    first = ends[0].split()
-    ended = ends[1].split() if len(ends) > 1 and ends[1].strip() else []
-
-    # Sort out runs that never reached their own end
-    if first[:1] == ["refused"]:
-        return "refused", "-", first_tool_error(lines)
-    if not ended or code >= 124:
-        return "cut", "-", f"exit code {code}, end status {' '.join(ended) or 'missing'}"
-    if ended[0] == "fault":
-        return "fault", "-", first_tool_error(lines)
-    if ended[0] not in ("finish", "fatal"):
-        return "unparsed", "-", f"end status {' '.join(ended)}"
-    if code == 0:
-        if first[:2] != ["ran", "0"]:
-            return "unparsed", "-", f"exit code 0 with status {' '.join(first)}"
-        return "pass", "-", "-"
-
-    # Name the first failure that the run printed
+def first_failure(lines):
+    """Kind, place and message of the first failure line, or None."""
     for n, line in enumerate(lines):
         scope = SCOPE.match(lines[n + 1]) if n + 1 < len(lines) else None
         where = f" (time {scope.group(1)}, scope {scope.group(2)})" if scope else ""
@@ -74,7 +46,50 @@ def outcome(run):
             return kind, f"{found.group(2)}:{found.group(3)}", found.group(4).strip() + where
         if TOOL_ERROR.match(line):
             return "unparsed", "-", line.strip()
-    return "unparsed", "-", f"exit code {code} with no failure line"
+    return None
+
+
+def outcome(run):
+    """Kind, place and message of one run."""
+    log = read(os.path.join(run, "log"))
+    status = read(os.path.join(run, "status"))
+    code = read(os.path.join(run, "exit"))
+    lines = (log or "").splitlines()
+    ends = (status or "").split("\n")
+    first = ends[0].split()
+    ended = ends[1].split() if len(ends) > 1 and ends[1].strip() else []
+    if first[:1] == ["refused"]:
+        return "refused", "-", first_tool_error(lines)
+    failure = first_failure(lines)
+
+    # Say how the run ended where it did not reach its own end
+    if code is None:
+        end = "cut", "-", "no exit code, so the run was stopped from outside"
+    elif status is None:
+        end = "unparsed", "-", f"exit code {code.strip()} and no end status: {first_tool_error(lines)}"
+    elif not ended or int(code) >= 124:
+        end = "cut", "-", f"exit code {code.strip()}, end status {' '.join(ended) or 'missing'}"
+    elif ended[0] == "fault":
+        end = "fault", "-", first_tool_error(lines)
+    elif ended[0] not in ("finish", "fatal"):
+        end = "unparsed", "-", f"end status {' '.join(ended)}"
+    else:
+        end = None
+
+    # A check that failed before such an end still names the run, with the end beside it
+    if failure and failure[0] != "unparsed":
+        if end:
+            return failure[0], failure[1], f"{failure[2]}; the run then ended as {end[0]}: {end[2]}"
+        if int(code) == 0:
+            return "unparsed", "-", "exit code 0 after a failure line"
+        return failure
+    if end:
+        return end
+    if int(code) == 0:
+        if first[:2] != ["ran", "0"]:
+            return "unparsed", "-", f"exit code 0 with status {' '.join(first)}"
+        return "pass", "-", "-"
+    return failure or ("unparsed", "-", f"exit code {code.strip()} with no failure line")
 
 
 def main():
