@@ -88,6 +88,13 @@ keep_logs() {
   cp "$copy/build.log" "$result.build.log" 2> /dev/null
   outcomes "$copy" all | sed "s|$copy/||" > "$result.runs"
   [ -n "$run" ] && cp "$run/log" "$result.sim.log"
+
+  # Keep the log of every simulation that did not pass, for a verdict to be checked by hand
+  local other
+  for other in $(awk -F'\t' -v kill="${run#"$copy"/}" '$2 != "pass" && $1 != kill { print $1 }' "$result.runs"); do
+    mkdir -p "$result.sims"
+    cp "$copy/$other/log" "$result.sims/$(basename "$other").log" 2> /dev/null
+  done
   rm -rf "$copy"
 }
 
