@@ -13,7 +13,7 @@ mutant=$(cd "$4" && pwd -P)
 mkdir -p "$5"
 out=$(cd "$5" && pwd -P)
 budget=${MUTANT_EQ_BUDGET:-600}
-threads=${MUTANT_EQ_THREADS:-2}
+threads=${MUTANT_EQ_THREADS:-1}
 lib_dir=${PLATFORM_DIR:-$FLOW_HOME/platforms/asap7}/lib/NLDM
 macros="fakeram7_64x256 fakeram7_256x256 fakeram7_256x32 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64"
 cells="asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
