@@ -55,6 +55,11 @@ def outcome(run):
     status = read(os.path.join(run, "status"))
     code = read(os.path.join(run, "exit"))
     lines = (log or "").splitlines()
+
+    # Leave out the last two lines of a run still going, which may be cut mid-line or lack the
+    # scope line of an error
+    if code is None:
+        lines = lines[:-2]
     ends = (status or "").split("\n")
     first = ends[0].split()
     ended = ends[1].split() if len(ends) > 1 and ends[1].strip() else []
@@ -64,7 +69,7 @@ def outcome(run):
 
     # Say how the run ended where it did not reach its own end
     if code is None:
-        end = "cut", "-", "no exit code, so the run was stopped from outside"
+        end = "cut", "-", "no exit code, so the run is still going or was stopped from outside"
     elif status is None:
         end = "unparsed", "-", f"exit code {code.strip()} and no end status: {first_tool_error(lines)}"
     elif not ended or int(code) >= 124:
@@ -76,11 +81,12 @@ def outcome(run):
     else:
         end = None
 
-    # A check that failed before such an end still names the run, with the end beside it
+    # A check that failed before such an end still names the run, with a fault or an unread
+    # end beside it
     if failure and failure[0] != "unparsed":
-        if end:
+        if end and end[0] != "cut":
             return failure[0], failure[1], f"{failure[2]}; the run then ended as {end[0]}: {end[2]}"
-        if int(code) == 0:
+        if code is not None and int(code) == 0:
             return "unparsed", "-", "exit code 0 after a failure line"
         return failure
     if end:
