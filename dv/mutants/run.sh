@@ -63,9 +63,9 @@ outcomes() {
   "$python" "$root/tools/mutant_outcome.py" $runs
 }
 
-# Print the first run that a check of the testbench failed
+# Print the first run that a check of the testbench failed, even if it is still going
 first_kill() {
-  outcomes "$1" | awk -F'\t' -v setup="$setup_failure" \
+  outcomes "$1" all | awk -F'\t' -v setup="$setup_failure" \
     '($2 == "assertion" || $2 == "error" || $2 == "fatal") && $4 !~ setup { print; exit }'
 }
 
@@ -87,13 +87,14 @@ keep_logs() {
   cp "$copy/test.log" "$result.test.log" 2> /dev/null
   cp "$copy/build.log" "$result.build.log" 2> /dev/null
   outcomes "$copy" all | sed "s|$copy/||" > "$result.runs"
-  [ -n "$run" ] && cp "$run/log" "$result.sim.log"
+  [ -n "$run" ] && head -n 5000 "$run/log" > "$result.sim.log"
 
-  # Keep the log of every simulation that did not pass, for a verdict to be checked by hand
+  # Keep the start of the log of every simulation that did not pass, for a verdict to be checked
+  # by hand. An assertion that fails on every cycle can write several hundred megabytes.
   local other
   for other in $(awk -F'\t' -v kill="${run#"$copy"/}" '$2 != "pass" && $1 != kill { print $1 }' "$result.runs"); do
     mkdir -p "$result.sims"
-    cp "$copy/$other/log" "$result.sims/$(basename "$other").log" 2> /dev/null
+    head -n 5000 "$copy/$other/log" > "$result.sims/$(basename "$other").log" 2> /dev/null
   done
   rm -rf "$copy"
 }
@@ -155,9 +156,8 @@ run_one() {
     CUR_BUILD_DIR="$copy/build/dv" exec "$real_timeout" "$limit" "${cmd[@]}" > "$copy/test.log" 2>&1) &
   test_pid=$!
 
-  # Stop the test at the first simulation that a check of the testbench failed, which is
-  # already a kill. Timeout leads a process group of its own, which holds the test script and
-  # its simulations.
+  # Stop the test at the first check of the testbench that fails, which is already a kill.
+  # Timeout leads a process group of its own, which holds the test script and its simulations.
   local kill_line=""
   while kill -0 "$test_pid" 2> /dev/null; do
     kill_line=$(first_kill "$copy")
