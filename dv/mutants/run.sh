@@ -99,6 +99,16 @@ keep_logs() {
   rm -rf "$copy"
 }
 
+# Processor seconds of a test's processes that a stop leaves to no parent of the script: every
+# member of its process group but the leader and the test script, with their reaped children
+stranded_cpu() {
+  cat /proc/[0-9]*/stat 2> /dev/null | awk -v group="$1" -v tick="$(getconf CLK_TCK)" '{
+    pid = $1
+    sub(/^.*\) /, "")
+    if ($3 == group && pid != group && $2 != group) total += $12 + $13 + $14 + $15
+  } END { printf "%d", total / tick }'
+}
+
 run_one() {
   local id=$1 file=$2 line=$3 operator=$4 test=$5
   local copy=$work/$id result=$work/results/$id
@@ -158,10 +168,12 @@ run_one() {
 
   # Stop the test at the first check of the testbench that fails, which is already a kill.
   # Timeout leads a process group of its own, which holds the test script and its simulations.
-  local kill_line=""
+  local kill_line="" stranded=0
   while kill -0 "$test_pid" 2> /dev/null; do
+    stranded=$(stranded_cpu "$test_pid")
     kill_line=$(first_kill "$copy")
     if [ -n "$kill_line" ]; then
+      stranded=$(stranded_cpu "$test_pid")
       kill -TERM -- "-$test_pid" 2> /dev/null
       break
     fi
@@ -170,11 +182,14 @@ run_one() {
   wait "$test_pid"
   local status=$?
 
+  # Count the simulations that the stop or the wall-clock limit left unreaped, as last sampled
+  [ -n "$kill_line" ] || [ "$status" -eq 124 ] || [ "$status" -ge 128 ] || stranded=0
+
   # Stop any simulation left over after its runner stopped waiting for it
   kill -KILL -- "-$test_pid" 2> /dev/null
   local cpu stat
   read -ra stat < "/proc/$BASHPID/stat"
-  cpu=$(((stat[15] + stat[16]) / $(getconf CLK_TCK)))
+  cpu=$(((stat[15] + stat[16]) / $(getconf CLK_TCK) + stranded))
   local seconds=$((SECONDS - start))
   echo "$seconds $cpu" > "$result.seconds"
   [ -n "$kill_line" ] || kill_line=$(first_kill "$copy")
