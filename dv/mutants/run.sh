@@ -28,8 +28,18 @@ if [ -n "${MUTANT_TIMES_FROM:-}" ]; then
 fi
 
 sim=$(make -s -C "$root" print-sim)
-rm -rf "$work/results"
-mkdir -p "$work/results" "$work/bin"
+rm -rf "$work/results" "$work/groups"
+mkdir -p "$work/results" "$work/bin" "$work/groups"
+
+# Stop every running test on a stop of this script, because each leads a process group of its own
+stop_tests() {
+  local group
+  for group in "$work"/groups/*; do
+    [ -e "$group" ] && kill -TERM -- "-${group##*/}" 2> /dev/null
+  done
+  exit 143
+}
+trap stop_tests INT TERM
 
 # Wrap timeout to record how each timed run in a test script ends. The testbenches stop a hung
 # run with their own cycle watchdogs, so the script's wall-clock limit is raised to the mutant's
@@ -165,6 +175,7 @@ run_one() {
     CUR_SIM="bash $root/tools/mutant_sim.sh $sim" CUR_WALL_LIMIT="$limit" \
     CUR_BUILD_DIR="$copy/build/dv" exec "$real_timeout" "$limit" "${cmd[@]}" > "$copy/test.log" 2>&1) &
   test_pid=$!
+  touch "$work/groups/$test_pid"
 
   # Stop the test at the first check of the testbench that fails, which is already a kill.
   # Timeout leads a process group of its own, which holds the test script and its simulations.
@@ -187,6 +198,7 @@ run_one() {
 
   # Stop any simulation left over after its runner stopped waiting for it
   kill -KILL -- "-$test_pid" 2> /dev/null
+  rm -f "$work/groups/$test_pid"
   local cpu stat
   read -ra stat < "/proc/$BASHPID/stat"
   cpu=$(((stat[15] + stat[16]) / $(getconf CLK_TCK) + stranded))
