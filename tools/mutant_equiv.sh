@@ -85,8 +85,8 @@ fi
 
 # Prove the mutant's netlist equal to the original; only exit 0 passes
 echo "equivalence: proving, up to $budget s"
-(cd "$check" && eqcheck --config job.yaml) > "$out/eqcheck.log" 2>&1
+(cd "$check" && eqcheck --config job.yaml) > "$out/proof.log" 2>&1
 status=$?
-grep -E 'Verdict:' "$out/eqcheck.log" | tail -n 1
+grep -E 'Verdict:' "$out/proof.log" | tail -n 1
 rm -rf "$check/in/stages" "$out/syn"
 exit "$status"
