@@ -24,7 +24,7 @@ grep -qx "$file" "$list" || list=rtl/cur_sls_train.f
 # Prove the mutant's synthesized netlist equal to the original RTL
 echo "$id: proving $module with the mutant of $file:$line against the original"
 if ! bash tools/mutant_equiv.sh "$module" "$list" . "$work/tree" "$work/netlist"; then
-  echo "$id: NOT proved equivalent by the equivalence checker (log $work/netlist/eqcheck.log)"
+  echo "$id: NOT proved equivalent by the equivalence checker (log $work/netlist/proof.log)"
   exit 1
 fi
 
