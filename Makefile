@@ -102,7 +102,7 @@ print-sim:
 
 # Commands of the flow's own tools that the checks run
 print-tools:
-	@echo '$(firstword $(SIM_CMD)) $(firstword $(ELAB_CMD))'
+	@echo '$(firstword $(SIM_CMD)) $(firstword $(ELAB_CMD)) $(EQCHECK)'
 
 # Ordering models, outside CI
 model:
