@@ -260,15 +260,17 @@ def overlap(s):
     s.pin_window(0, a.base, hot_a // 2)
     jobs0 = forward_jobs(s, a, 2, 60 * ports(s), hot_a)
     if s.training:
-        jobs0.insert(1, backward(sgd, bm.OPT_SGD, 30))
+        jobs0.insert(0, backward(sgd, bm.OPT_SGD, 60))
     jobs1 = [c.job(s, [[int(i) for i in s.rng.integers(0, c.rows, 20)] for _ in range(30)])]
     jobs1 += forward_jobs(s, b, 1, 20, 40)
     s.cache_command(CMD_CLEAR)
     s.submit(0, jobs0)
     s.submit(1, jobs1)
 
-    # Wait for 512 lookups on port 0, so that the reset meets lines in every state
-    s.poll(counter_reg(0, 0x0), 0x200, 0x200)
+    # Wait for 512 lookups on port 0 (256 in a backward job), so that the reset meets lines in
+    # every state
+    threshold = 0x100 if s.training else 0x200
+    s.poll(counter_reg(0, 0x0), threshold, threshold)
     s.delay(int(s.rng.integers(0, 2000)))
     command = pick(s, [0, CMD_INVALIDATE, CMD_UNPIN, CMD_INVALIDATE | CMD_UNPIN])
     if command:
