@@ -349,7 +349,7 @@ TESTS = [
     dict(name="cache_overlap_reset_range", builds=["largest", "two_ports", "reads64", "train_largest"],
          seed=342, build=overlap, outside_ci=True, doc="as cache_overlap_reset on other builds with a cache"),
     dict(name="cache_overlap_random_init", builds=["reduced", "train_reduced"], seed=343, build=cold_start,
-         random_init=True, outside_ci=True,
+         random_init=True,
          doc="from a random state of every flop: no line valid before the first invalidation, then "
              "cache_overlap_reset"),
 ]
