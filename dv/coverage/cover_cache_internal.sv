@@ -88,10 +88,13 @@ module tb_cover_cache_state #(
 ) (
     input logic            clk_i,
     input logic            rst_ni,
-    input logic [     3:0] valid_q     [Sets],
-    input logic [     3:0] pending_q   [Sets],
-    input logic [     3:0] drop_q      [Sets],
-    input logic [     3:0] pinned_q    [Sets],
+    input logic [     3:0] pending_q     [Sets],
+    input logic [     3:0] pinned_q      [Sets],
+    input logic [     3:0] snoop_valid_i,
+    input logic [     3:0] snoop_pending_i,
+    input logic            fill_dropped_i,
+    input logic            alloc_i,
+    input logic [SetW-1:0] alloc_set_i,
     input logic            fill_i,
     input logic [SetW-1:0] fill_set_i,
     input logic [     1:0] fill_way_i,
@@ -103,48 +106,123 @@ module tb_cover_cache_state #(
     input logic            unpin_i
 );
 
-  logic pending_any;
-  logic pinned_any;
-  logic three_pinned;
+  localparam int unsigned Named = 3;
+
+  // Note the sets written in each cycle and their state before the write
+  logic            named_q        [Named];
+  logic [SetW-1:0] named_set_q    [Named];
+  logic [     3:0] named_pending_q[Named];
+  logic [     3:0] named_pinned_q [Named];
+  logic            flash_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int n = 0; n < Named; n++) begin
+        named_q[n] <= 1'b0;
+      end
+      flash_q <= 1'b0;
+    end else begin
+      named_q[0]         <= snoop_i;
+      named_set_q[0]     <= snoop_set_i;
+      named_pending_q[0] <= pending_q[snoop_set_i];
+      named_pinned_q[0]  <= pinned_q[snoop_set_i];
+      named_q[1]         <= fill_i;
+      named_set_q[1]     <= fill_set_i;
+      named_pending_q[1] <= pending_q[fill_set_i];
+      named_pinned_q[1]  <= pinned_q[fill_set_i];
+      named_q[2]         <= alloc_i;
+      named_set_q[2]     <= alloc_set_i;
+      named_pending_q[2] <= pending_q[alloc_set_i];
+      named_pinned_q[2]  <= pinned_q[alloc_set_i];
+      flash_q            <= invalidate_i || unpin_i;
+    end
+  end
+
+  // Take each written set once
+  logic counted[Named];
 
   always_comb begin
-    pending_any  = 1'b0;
-    pinned_any   = 1'b0;
-    three_pinned = 1'b0;
-    for (int s = 0; s < Sets; s++) begin
-      if (pending_q[s] != '0) pending_any = 1'b1;
-      if (pinned_q[s] != '0) pinned_any = 1'b1;
-      if ($countones(pinned_q[s]) == 3) three_pinned = 1'b1;
+    for (int n = 0; n < Named; n++) begin
+      counted[n] = named_q[n];
+      for (int m = 0; m < n; m++) begin
+        if (named_q[m] && named_set_q[m] == named_set_q[n]) counted[n] = 1'b0;
+      end
+    end
+  end
+
+  // Count pending lines, pinned lines and sets with three pinned ways. Only the sets written in
+  // the last cycle change the counts. A command clears pinned bits in every set, so all sets are
+  // counted again in the cycle after one.
+  int pending_lines_q;
+  int pinned_lines_q;
+  int three_pinned_sets_q;
+  int pending_lines;
+  int pinned_lines;
+  int three_pinned_sets;
+
+  always_comb begin
+    pending_lines     = pending_lines_q;
+    pinned_lines      = pinned_lines_q;
+    three_pinned_sets = three_pinned_sets_q;
+    if (flash_q) begin
+      pending_lines     = 0;
+      pinned_lines      = 0;
+      three_pinned_sets = 0;
+      for (int s = 0; s < Sets; s++) begin
+        pending_lines += $countones(pending_q[s]);
+        pinned_lines += $countones(pinned_q[s]);
+        three_pinned_sets += int'($countones(pinned_q[s]) == 3);
+      end
+    end else begin
+      for (int n = 0; n < Named; n++) begin
+        if (counted[n]) begin
+          pending_lines += $countones(pending_q[named_set_q[n]]) - $countones(named_pending_q[n]);
+          pinned_lines += $countones(pinned_q[named_set_q[n]]) - $countones(named_pinned_q[n]);
+          three_pinned_sets += int'($countones(pinned_q[named_set_q[n]]) == 3) -
+              int'($countones(named_pinned_q[n]) == 3);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_lines_q     <= 0;
+      pinned_lines_q      <= 0;
+      three_pinned_sets_q <= 0;
+    end else begin
+      pending_lines_q     <= pending_lines;
+      pinned_lines_q      <= pinned_lines;
+      three_pinned_sets_q <= three_pinned_sets;
     end
   end
 
   // A snoop invalidated a valid line
   c_snoop_valid :
-  cover property (@(posedge clk_i) rst_ni && snoop_i && (snoop_ways_i & valid_q[snoop_set_i]) != '0);
+  cover property (@(posedge clk_i) rst_ni && snoop_i && (snoop_ways_i & snoop_valid_i) != '0);
   // A snoop marked a pending line drop
   c_snoop_pending :
-  cover property (@(posedge clk_i) rst_ni && snoop_i &&
-                  (snoop_ways_i & pending_q[snoop_set_i]) != '0);
+  cover property (@(posedge clk_i) rst_ni && snoop_i && (snoop_ways_i & snoop_pending_i) != '0);
   // An invalidate while fills were in flight
   c_invalidate_during_fill :
-  cover property (@(posedge clk_i) rst_ni && invalidate_i && pending_any);
+  cover property (@(posedge clk_i) rst_ni && invalidate_i && pending_lines != 0);
   // The owner's beat reached a dropped line
   c_fill_dropped :
-  cover property (@(posedge clk_i) rst_ni && fill_i && drop_q[fill_set_i][fill_way_i]);
+  cover property (@(posedge clk_i) rst_ni && fill_i && fill_dropped_i);
   // The owner's beat carried an error
   c_fill_error :
   cover property (@(posedge clk_i) rst_ni && fill_i && !fill_ok_i);
   // A snoop or an invalidate in the cycle of the owner's beat
   c_fill_killed_same_cycle :
-  cover property (@(posedge clk_i) rst_ni && fill_i && !drop_q[fill_set_i][fill_way_i] &&
+  cover property (@(posedge clk_i) rst_ni && fill_i && !fill_dropped_i &&
                   (invalidate_i || (snoop_i && snoop_set_i == fill_set_i &&
                                     snoop_ways_i[fill_way_i])));
   // Three ways of a set pinned
   c_three_pinned :
-  cover property (@(posedge clk_i) rst_ni && three_pinned);
+  cover property (@(posedge clk_i) rst_ni && three_pinned_sets != 0);
   // Unpin with pinned lines
   c_unpin :
-  cover property (@(posedge clk_i) rst_ni && unpin_i && pinned_any);
+  cover property (@(posedge clk_i) rst_ni && unpin_i && pinned_lines != 0);
 
 endmodule
 
@@ -195,21 +273,24 @@ bind cur_cache_state tb_cover_cache_state #(
     .Sets(Sets),
     .SetW(SetW)
 ) u_cover (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .valid_q     (valid_q),
-    .pending_q   (pending_q),
-    .drop_q      (drop_q),
-    .pinned_q    (pinned_q),
-    .fill_i      (fill_i),
-    .fill_set_i  (fill_set_i),
-    .fill_way_i  (fill_way_i),
-    .fill_ok_i   (fill_ok_i),
-    .snoop_i     (snoop_i),
-    .snoop_set_i (snoop_set_i),
-    .snoop_ways_i(snoop_ways_i),
-    .invalidate_i(invalidate_i),
-    .unpin_i     (unpin_i)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .pending_q      (pending_q),
+    .pinned_q       (pinned_q),
+    .snoop_valid_i  (valid_q[snoop_set_i]),
+    .snoop_pending_i(pending_q[snoop_set_i]),
+    .fill_dropped_i (drop_q[fill_set_i][fill_way_i]),
+    .alloc_i        (commit_i && alloc_i),
+    .alloc_set_i    (commit_set_i),
+    .fill_i         (fill_i),
+    .fill_set_i     (fill_set_i),
+    .fill_way_i     (fill_way_i),
+    .fill_ok_i      (fill_ok_i),
+    .snoop_i        (snoop_i),
+    .snoop_set_i    (snoop_set_i),
+    .snoop_ways_i   (snoop_ways_i),
+    .invalidate_i   (invalidate_i),
+    .unpin_i        (unpin_i)
 );
 
 bind cur_cache_data tb_cover_cache_data u_cover (
