@@ -29,7 +29,7 @@ fill: memory_map -formal
 victim: chformal -assert -remove t:$check c:u_victim_props.a_victim_free %d c:u_victim_props.a_valid_by_fill %d c:u_victim_props.a_pin_limit %d
 fill: chformal -assert -remove t:$check c:u_fill_props.a_fill_aligned %d c:u_fill_props.a_stale_not_valid %d
 cover: chformal -assert -remove
-cover: chformal -cover -remove c:c_replace_valid c:c_no_candidate c:c_busy_or_pinned c:c_snoop_pending c:u_fill_props.c_stale_fill c:u_snoop_props.c_late_lookup
+cover: chformal -cover -remove c:c_replace_valid c:c_no_candidate c:c_busy_or_pinned c:c_snoop_pending c:u_fill_props.c_stale_fill c:u_fill_props.c_log_stale c:u_snoop_props.c_late_lookup
 
 [files]
 ../rtl/cur_pkg.sv

@@ -175,6 +175,8 @@ module cur_cache_fill_props #(
     parameter  int unsigned Sets       = 64,
     parameter  int unsigned Ids        = 256,
     parameter  int unsigned BurstLines = 64,
+    parameter  int unsigned LogDepth   = 4096,
+    parameter  int unsigned CycleW     = 64,
     localparam int unsigned SetW       = $clog2(Sets),
     localparam int unsigned LineAddrW  = cur_pkg::AddrW - 6,
     localparam int unsigned BeatW      = $clog2(BurstLines),
@@ -256,6 +258,99 @@ module cur_cache_fill_props #(
     end
   end
 
+  // Count cycles as two-state signed numbers of CycleW bits, a longint at the default, so that
+  // the proof can take a narrow count
+  typedef bit signed [CycleW-1:0] cycle_t;
+
+  // The first cycle of each read whose snoops and invalidates can make it stale
+  cycle_t since_q     [Ids];
+  cycle_t cycle_q;
+  cycle_t start_q;
+  cycle_t invalidate_q;
+
+  // Completed snoops, each with the cycle of the latest snoop start up to it. A beat looks up
+  // the snoops completed since its read's AR, because a sweep of every line of every read in
+  // each cycle took more than half of the processor time of a training run. LogDepth must be a
+  // power of two, because an entry's place is the low bits of the count.
+  localparam int unsigned LogW = $clog2(LogDepth);
+
+  typedef struct {
+    cycle_t               cycle;
+    cycle_t               start;
+    logic [LineAddrW-1:0] first;
+    logic [LineAddrW-1:0] last;
+  } snoop_entry_t;
+
+  snoop_entry_t snoop_log_q[LogDepth];
+  cycle_t       snoop_count_q;
+  logic         log_short;
+  logic         log_stale;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q       <= 0;
+      start_q       <= -1;
+      invalidate_q  <= -1;
+      snoop_count_q <= 0;
+      for (int i = 0; i < Ids; i++) begin
+        since_q[i] <= 0;
+      end
+    end else begin
+      cycle_q <= cycle_q + 1;
+
+      // Note the events that make lines stale
+      if (snoop_start) begin
+        start_q <= cycle_q;
+      end
+      if (cmd_i.invalidate) begin
+        invalidate_q <= cycle_q;
+      end
+      if (snooped) begin
+        snoop_log_q[LogW'(snoop_count_q)] <= '{
+            cycle: cycle_q,
+            start: snoop_start ? cycle_q : start_q,
+            first: snoop_i.line,
+            last: snoop_last
+        };
+        snoop_count_q <= snoop_count_q + 1;
+      end
+
+      // Start a read
+      if (ar_fire) begin
+        since_q[mem_req_o.ar.id] <= cycle_q + 1;
+      end
+    end
+  end
+
+  // Look up a line in the snoops completed since a read's AR, newest first. The result is the
+  // stale bit and, above it, whether older snoops than the log holds would have to be read. It is
+  // a function in a continuous assignment, because an always_comb that waited on the whole log
+  // made runs slower than the sweep. The assignment wakes only on its arguments, which is enough
+  // because every write to the log also changes the count. The loop has a fixed bound so that
+  // the proof can unroll it.
+  function automatic logic [1:0] look_up(cycle_t since, logic [LineAddrW-1:0] line, cycle_t count,
+                                         cycle_t invalidated);
+    logic [LogW-1:0] k;
+    if (invalidated >= since) return 2'b01;
+    for (int n = 1; n <= LogDepth; n++) begin
+      if (count < cycle_t'(n)) return 2'b00;
+      k = LogW'(count - cycle_t'(n));
+      if (snoop_log_q[k].cycle < since) return 2'b00;
+      if (snoop_log_q[k].start >= since && line >= snoop_log_q[k].first &&
+          line <= snoop_log_q[k].last) begin
+        return 2'b01;
+      end
+    end
+    return {count > cycle_t'(LogDepth), 1'b0};
+  endfunction
+
+  assign {log_short, log_stale} = r_fire ? look_up(
+      since_q[mem_rsp_i.r.id],
+      base_q[mem_rsp_i.r.id] + LineAddrW'(beat_q[mem_rsp_i.r.id]),
+      snoop_count_q,
+      invalidate_q
+  ) : 2'b00;
+
 `ifdef FORMAL
   // The beats of each read that a completed snoop or an invalidate has met since its AR left
   logic [BurstLines-1:0] stale_q [Ids];
@@ -281,93 +376,24 @@ module cur_cache_fill_props #(
     end
   end
 
-  assign beat_stale = stale_q[mem_rsp_i.r.id][beat_q[mem_rsp_i.r.id]];
-`else
-  // The first cycle of each read whose snoops and invalidates can make it stale
-  longint                 since_q  [Ids];
-  longint                 cycle_q;
-  longint                 start_q;
-  longint                 invalidate_q;
+  // Check the log against the sweep on every beat, while the sweep still feeds the fill checks
+  // below. The proof builds the log with few entries and narrow cycle counts, and a_log_room
+  // fails a proof that runs long enough to wrap them.
+  logic sweep_stale;
 
-  // Completed snoops, each with the cycle of the latest snoop start up to it. A beat looks up
-  // the snoops completed since its read's AR, because a sweep of every line of every read in
-  // each cycle took more than half of the processor time of a training run.
-  localparam int unsigned LogDepth = 4096;
+  assign sweep_stale = stale_q[mem_rsp_i.r.id][beat_q[mem_rsp_i.r.id]];
+  assign beat_stale  = sweep_stale;
 
-  typedef struct {
-    longint               cycle;
-    longint               start;
-    logic [LineAddrW-1:0] first;
-    logic [LineAddrW-1:0] last;
-  } snoop_entry_t;
-
-  snoop_entry_t snoop_log_q[LogDepth];
-  longint       snoop_count_q;
-  logic         log_short;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cycle_q       <= 0;
-      start_q       <= -1;
-      invalidate_q  <= -1;
-      snoop_count_q <= 0;
-      for (int i = 0; i < Ids; i++) begin
-        since_q[i] <= 0;
-      end
-    end else begin
-      cycle_q <= cycle_q + 1;
-
-      // Note the events that make lines stale
-      if (snoop_start) begin
-        start_q <= cycle_q;
-      end
-      if (cmd_i.invalidate) begin
-        invalidate_q <= cycle_q;
-      end
-      if (snooped) begin
-        snoop_log_q[snoop_count_q%LogDepth] <= '{
-            cycle: cycle_q,
-            start: snoop_start ? cycle_q : start_q,
-            first: snoop_i.line,
-            last: snoop_last
-        };
-        snoop_count_q <= snoop_count_q + 1;
-      end
-
-      // Start a read
-      if (ar_fire) begin
-        since_q[mem_req_o.ar.id] <= cycle_q + 1;
-      end
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      a_log_depth : assert (!log_short);
+      a_log_agree : assert (!r_fire || log_stale == sweep_stale);
+      a_log_room : assert (cycle_q != {1'b0, {(CycleW - 1) {1'b1}}});
+      c_log_stale : cover (r_fire && log_stale && sweep_stale);
     end
   end
-
-  // Look up a line in the snoops completed since a read's AR, newest first. The result is the
-  // stale bit and, above it, whether older snoops than the log holds would have to be read. It is
-  // a function in a continuous assignment, because an always_comb that waited on the whole log
-  // made runs slower than the sweep. The assignment wakes only on its arguments, which is enough
-  // because every write to the log also changes the count.
-  function automatic logic [1:0] look_up(longint since, logic [LineAddrW-1:0] line, longint count,
-                                         longint invalidated);
-    longint n;
-    longint k;
-    if (invalidated >= since) return 2'b01;
-    for (n = count; n > 0 && count - n < LogDepth; n--) begin
-      k = (n - 1) % LogDepth;
-      if (snoop_log_q[k].cycle < since) return 2'b00;
-      if (snoop_log_q[k].start >= since && line >= snoop_log_q[k].first &&
-          line <= snoop_log_q[k].last) begin
-        return 2'b01;
-      end
-    end
-    return {n > 0, 1'b0};
-  endfunction
-
-  assign {log_short, beat_stale} = r_fire ? look_up(
-      since_q[mem_rsp_i.r.id],
-      base_q[mem_rsp_i.r.id] + LineAddrW'(beat_q[mem_rsp_i.r.id]),
-      snoop_count_q,
-      invalidate_q
-  ) : 2'b00;
+`else
+  assign beat_stale = log_stale;
 
   // Fail rather than miss a stale line when more snoops than the log holds met one read
   a_log_depth :
@@ -790,10 +816,14 @@ module cur_cache_victim_formal #(
       .hit_way_q   (u_cache.g_cache.u_state.hit_way_q)
   );
 
+  // Size the snoop log for one completed snoop a cycle up to a depth of 16, so that it never
+  // overflows within the proof, and count cycles in 6 bits
   cur_cache_fill_props #(
       .Sets      (Sets),
       .Ids       (Ids),
-      .BurstLines(MaxLines)
+      .BurstLines(MaxLines),
+      .LogDepth  (16),
+      .CycleW    (6)
   ) u_fill_props (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
