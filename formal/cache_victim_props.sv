@@ -258,9 +258,12 @@ module cur_cache_fill_props #(
     end
   end
 
-  // Count cycles as two-state signed numbers of CycleW bits, a longint at the default, so that
-  // the proof can take a narrow count
+  // Count cycles in CycleW bits in the proof, and keep the longints of simulation
+`ifdef FORMAL
   typedef bit signed [CycleW-1:0] cycle_t;
+`else
+  typedef longint cycle_t;
+`endif
 
   // The first cycle of each read whose snoops and invalidates can make it stale
   cycle_t since_q     [Ids];
@@ -330,7 +333,7 @@ module cur_cache_fill_props #(
   // the proof can unroll it.
   function automatic logic [1:0] look_up(cycle_t since, logic [LineAddrW-1:0] line, cycle_t count,
                                          cycle_t invalidated);
-    logic [LogW-1:0] k;
+    bit [LogW-1:0] k;
     if (invalidated >= since) return 2'b01;
     for (int n = 1; n <= LogDepth; n++) begin
       if (count < cycle_t'(n)) return 2'b00;
