@@ -12,9 +12,9 @@ mkdir -p "$out"
 # order of processor time, and a task not in it starts after these, in file order.
 longest_first="merge_order:order merge_order:credit cache_small:fill cache_victim:victim
   merge_order:bags split_credit:grant cache_victim:cover cache_small:snoop merge_deep:deep
-  split_credit:slots merge_order:good cache_victim:fill cache_small:victim merge_order:token
+  split_credit:slots merge_order:good cache_small:log cache_victim:fill cache_small:victim merge_order:token
   cache_small:cover hazard_own:order merge_deep:cover hazard_own:own split_credit:cover
-  merge_order:cover split_credit:order split_credit:credit hazard_own:cover"
+  merge_order:cover split_credit:order split_credit:credit cache_small:log_cover hazard_own:cover"
 
 # Check the tools first, because a proof that cannot run has failed
 missing=0
