@@ -394,3 +394,50 @@ results of every build unchanged.
      - medium
      - Every build's arrays were listed after elaboration. Only the batch positions of the 256 hazard entries in the training builds (two arrays of 8,192 bits) were over 4,096 bits and RAM-shaped, and they are now in RAM, one copy per error source. The reduced inference build has no array over 4,096 bits outside the wrappers, so its flops are pipelines and arrays below the limit. The four-word drain and merge output buffers pass 4,096 bits at 32 lanes and stay in flops, with the reason at each, and the descriptor table of the register unit reaches 8,192 bits at eight jobs.
      - update unit test (dv/unit/update), bwd_read_error, bwd_write_error, bwd_compare_builds, make lint, make elab
+
+Test gaps of the cache closure
+==============================
+
+Deliberate test bugs on copies of the RTL, runs of the top-level tests at seeds other than
+their own and a reading of the test plan against the specification found these gaps in the
+tests. None of them was a fault of the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - ``random_init`` failed at most seeds other than its own, with every port's valid high at the first clock edge of reset. A random two-state start can leave the reset synchronizer's output low, so the flops that it clears saw no falling edge before that clock edge, where silicon clears them at once.
+     - medium
+     - The testbench starts the synchronizer's flops high and releases them just before it asserts rst_ni, and the test runs from three starts in CI.
+     - random_init, random_init_second, random_init_third, cache_overlap_random_init
+   * - 2
+     - A bounds check that ignores the upper word of a 64-bit index passed every test, in the gather (p11) and in the update unit (p14), because no index lay at or above 2^32 with an in-range low word.
+     - medium
+     - Tests of such indices under both policies, forward and backward.
+     - oob_high_word, bwd_high_word
+   * - 3
+     - A replacement tree that points toward the half just used passed every cache test (p13), because none checked which way a miss replaces.
+     - low
+     - A test fills two sets, hits one line and checks which lines the next miss leaves.
+     - cache_plru_order
+   * - 4
+     - No top-level run reset the block with the cache enabled or under cache traffic, every cache test invalidated at its start, and every cache table lay below 4 GB, so a reset that left a line valid or a lost upper half of a pin window base would have passed.
+     - medium
+     - A random test of commands, window writes above 4 GB, row errors and backpressure on every port, then a reset in mid-traffic with every cache register and counter checked after it.
+     - cache_overlap_reset, cache_overlap_random_init
+   * - 5
+     - ``same_row_release`` never reached an update looked up in its entry's release cycle, because its gradient delay sweep also delayed the write response that releases the entry.
+     - low
+     - The test sweeps the number of rows looked up before the update, one cycle a step, and a testbench monitor counts the case at the ports.
+     - same_row_release
+   * - 6
+     - ``cache_train_snoop_forward`` reached a write during a row read's lookup once on the training build at its seed.
+     - low
+     - A hot-row round keeps one row in every port's cache and writes its line during the lookups of reads that hit it, and the test requires ten such reads.
+     - cache_train_snoop_forward

@@ -445,7 +445,9 @@ to the cycle in which its fill reaches the line state. Bound into a simulation,
 it keeps the cycle of each read's AR and a log of the last 4,096 completed
 snoops instead, and looks up a beat's line in that log when the beat arrives.
 ``a_log_depth`` fails a run in which one read meets more snoops than the log
-holds.
+holds. The proof compiles both forms, with a log of 16 entries and cycle
+counts of 6 bits, and ``a_log_agree`` checks that they give the same answer on
+every memory beat.
 ``cur_cache_snoop_props`` watches the read handshakes, the snoop port and the
 lookup's commits for one line, which the solver chooses and holds for the
 whole trace, so the proof covers every line.
@@ -477,6 +479,13 @@ whole trace, so the proof covers every line.
        the write. The cache acknowledges a snoop as it issues the burst's last
        line and changes that line's state two cycles later, so a stale fill
        that lands in between leaves its line valid until then.
+   * - ``a_log_agree``
+     - On every memory beat, the log of completed snoops calls the beat stale
+       exactly when the sweep does.
+   * - ``a_log_room``
+     - The proof's 6-bit cycle count of the log has not run out. Note that
+       ``a_log_depth`` cannot fail within the proof, because its log has 16
+       entries and at most one snoop completes a cycle.
    * - ``a_no_hit_after_snoop``
      - No read accepted after the acknowledge of a snoop burst hits a line
        whose read was accepted no later than the burst's first cycle. A line
@@ -655,6 +664,14 @@ Hot-row cache results
      - the eight cover points above
      - 16
      - all reached by step 14 (52 s)
+   * - ``cache_small log``
+     - ``a_log_agree``, ``a_log_depth``, ``a_log_room``
+     - 11
+     - pass (142 s)
+   * - ``cache_small log_cover``
+     - ``c_log_stale``, a beat that both forms call stale
+     - 16
+     - reached at step 10 (27 s)
    * - ``cache_victim victim``
      - ``a_victim_free``, ``a_valid_by_fill``, ``a_pin_limit``
      - 14
@@ -696,6 +713,13 @@ so that the model's own optimization prunes the memory words. In a trial on the
 fill task side by side, ``smtbmc`` with Bitwuzla took nine minutes of
 wall-clock time for step 13 alone, while abc reached step 14 within a minute.
 
+The ``log`` task stops at 11 cycles. With the agreement check inside the fill
+task, abc took 167 s for step 10 and had not ended step 11 when it was stopped,
+and a task of its own ended step 11 only after 399 s. It therefore checks the
+earliest stale beats (step 10) but not the later reads that the fill proof
+reaches. ``c_log_stale`` has a cover task of its own, because in the ``cover``
+task the log made the other covers several times slower.
+
 The cover task runs btormc, as the merge and split covers do. On the 256-line
 cache btormc returned a cover trace that broke the assumptions, with and
 without ``--nomem``, and ``cache_victim cover`` therefore stays on ``smtbmc``
@@ -712,6 +736,8 @@ Each bounded proof leaves out:
 * in ``cache_small``, reads and snoops of 3 to 64 lines, read IDs above 7,
   addresses at or above 8 KB, windows that change after reset (so a lookup
   that overlaps a window write), and windows of more than 255 lines;
+* in ``cache_small log``, beats after cycle 10, so the agreement of the log
+  and the sweep is checked only for the first reads of a trace;
 * in both, the data of hits and fills, RREADY held low by the reorder buffer,
   and snoops in the inference variant, where they are tied off.
 

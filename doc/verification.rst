@@ -6,7 +6,8 @@ Verification
 longest first by the processor times in ``dv/tests/run_times.txt``, one simulation per usable core, and compiles each
 build once into ``build/dv/cache``. Each simulation ends at its testbench's cycle watchdog, and a
 wall-clock limit of 30 minutes (``CUR_WALL_LIMIT``) only catches a stalled simulator and fails
-the run.
+the run. A run stopped at this limit is killed with every process that it started, so a wrapper
+script's simulator does not outlive it.
 
 Continuous integration
 ======================
@@ -33,6 +34,17 @@ from the test log of a full run, and the mutants by the kill times in
 dv/mutants/run.sh`` writes. You should refresh all three after a change that moves a stage's
 time by much. Note that the coverage stage builds its two simulations side by side even with one
 job, so for the length of its builds it runs one process more than it holds.
+
+CI prints the free disk of the build folder and the available memory when it starts and after
+each stage, and the test runner prints the same after every failed run. A failed compile or
+proof prints its own error lines (a killed compiler, a full disk, a fatal or internal compiler
+error), not only the end of its log. A full run used to leave about 13 GB in ``build/``, most of
+it the mutants' copies of the tree and the simulator's compiled images. Each mutant's copy is now
+removed once its verdict is in, the test stage runs with ``CUR_DROP_IMAGES=1``, which deletes the
+images of a build once its last run is done, and each coverage build deletes its objects and
+precompiled headers as soon as its binary exists (783 MB down to 199 MB for the two builds).
+A sampled 8-core run of the tree before these changes peaked at 5.9 GB of resident memory over
+all of its processes, during the lint of ``train_largest``, and 7.3 GB in ``build/``.
 
 .. list-table::
    :header-rows: 1
@@ -99,9 +111,9 @@ a run, and a second run of the same test costs far less than the first (``bwd_ra
 ``train`` took 89 s, 63 s, 26 s and 23 s of processor time in four runs in a row). A different
 test gains little from it, so running the first three runs of each build alone before the rest
 gave no cut (the 39 runs on ``train`` took 1,915 s against 1,940 s, two jobs). Halving
-``same_row_release``, ``cache_train_fwd_bwd_fwd`` and ``bwd_hash_collide`` lost the states that
-they exist to reach (an entry released in the cycle it is looked up, the parked store filling),
-so they keep their length. Indexed writes in place of the reorder buffer's per-entry loops made
+``cache_train_fwd_bwd_fwd`` and ``bwd_hash_collide`` lost the states that they exist to reach
+(the parked store filling), so they keep their length. ``same_row_release`` kept its length too,
+although its sweep of that time never reached the case that it names (Same-row release). Indexed writes in place of the reorder buffer's per-entry loops made
 Verilator runs 10 to 17% faster but the test simulator no faster, so the RTL was left as it is.
 
 Before the hot-row cache, on the tree of release 1.0, ``.ci/run`` took 14 min 14 s on 8 cores and
@@ -176,6 +188,13 @@ The proofs still read the sweep, which only moved inside the file. Every task th
 file passed with ``FORMAL_TASKS="..." bash formal/run.sh``, the ``fill`` tasks of ``cache_small``
 and ``cache_victim`` (338 s and 184 s of processor time) before the lookup moved into a function,
 which changed only the simulation form, and the other five after it (1,055 s).
+
+The proof of the 8-line cache now also compiles the log, with 16 entries, and checks that the log
+and the sweep give the same answer on every memory beat, to 11 cycles (``cache_small log``, in
+Formal proofs). With the fifth completed snoop left out of the log, or with an off-by-one in its
+lookup, that task fails at step 10 (deliberate test bugs on copies of the checker). On
+``cache_train_snoop_forward`` (``train_reduced``) four back-to-back pairs of runs gave no
+measurable change of processor time from compiling the log into the proof build.
 
 Lint
 ====
@@ -390,18 +409,22 @@ times while the ``if`` arm around it counts none, and the other early returns of
 ``to_bf16`` show the same, which looks like a miscount of the coverage simulator. No exclusion was
 added for it, and it was not looked into further.
 
-In ``make coverage`` a run stopped by the wall-clock limit leaves its simulator running,
-because ``dv/coverage/sim.sh`` starts the simulator as a child and the limit stops only the
-script. The simulator then runs to its end and writes its coverage data after the run was
-counted as failed.
+The cover points of the cache's line state (``dv/coverage/cover_cache_internal.sv``) keep counts
+of the pending lines, the pinned lines and the sets with three pinned ways, instead of sweeping
+every set in each cycle. Only the sets that the snoop, the fill and the allocation wrote in the
+last cycle change the counts, and every set is counted again in the cycle after an invalidate or
+an unpin, because those commands clear pinned bits in every set. In the seven cache runs of
+``dv/coverage/runs.txt`` each of the eight points was hit as often as with the sweep. A copy of
+the cache unit testbench with both forms bound found them equal in every cycle of two runs
+(325,915 cycles), also under two deliberate test bugs on a copy of the line state. Under the
+coverage simulator the seven cache runs took 126.8 s and 120.5 s of processor time with the
+counts against 142.9 s and 138.6 s with the sweep, in two rounds of back-to-back pairs.
 
 Mutants and planted bugs
 ========================
 
 ``make mutants`` applies each one-line RTL fault of ``dv/mutants/mutants.tsv`` to a copy of the
-tree, and the counts are given in the README under Measured results. All 50 rows were run on this
-tree with ``make mutants MUTANT_JOBS=2``, which took 14 min 51 s and 1,422 s of processor time on
-a machine loaded by other work. The rows of m29 and m51 left the table because their lines are
+tree, and the counts are given in the README under Measured results. The rows of m29 and m51 left the table because their lines are
 gone, and m55 and m56 were drawn in their place. Rows whose text moved within its file carry its
 present line, which ``dv/mutants/apply.py`` uses to pick the nearest copy of a repeated line.
 
@@ -415,14 +438,107 @@ the design in every ``make mutants`` run.
 The cache's four mutants are all in control logic, because the mutant script's classifier
 finds no data line in the cache.
 
+A mutant is killed only by a check of its testbench. The mutant script runs each simulation of
+the mutant's test through a wrapper in ``tools/`` that keeps the simulation's log, end status and
+exit code, and reads its first failure line. A failed assertion, an ``$error`` or ``$fatal`` of a
+testbench (its compare with the reference model included) and a cycle watchdog are kills, and the
+killed line names the check with its file and line. The test is stopped at the first such line.
+A mutant that does not compile is not built, as before. A test stopped by the wall-clock limit or
+a signal, a simulator fault with no failed check before it, a testbench that cannot open its
+input and a failure line that the script cannot read are no kill. Such a mutant gets no verdict,
+and the stage fails. Each mutant's copy of the tree is removed after its verdict, and its test
+log, the outcome of each simulation and the first 5,000 lines of each failing simulation's log
+are kept in ``build/mutants/results``. The equivalent mutants (m02 and m20) are proved with
+synthesis and the team's equivalence checker, and again with Yosys, and count as equivalent only
+when both pass. ``tools/README.rst`` gives the forms that are read and the proof's settings.
+
+With ``MUTANT_JOBS=2`` on a shared machine, ``make mutants`` gave the same verdict on every row
+before and after this change: 47 killed, 2 proved equivalent, 1 waived. The kills were 24
+testbench compares or protocol checks, 17 assertions, 5 cycle watchdogs and one ``$fatal``. The
+test runs took 677 s of processor time against 881 s, because a test now stops at its first
+failed check, and the stage's wall time rose from 16 min 32 s to 20 min 17 s, because the two
+equivalence proofs each hold a job for a few minutes. A copy with a syntax error was reported as
+not built, and m56 under a wall-clock limit of 60 s, shorter than its watchdog, got no verdict and
+failed the stage (scratch tables, not part of the tree). As a check of the equivalence proof,
+m17, which its test kills, came out not equivalent.
+
 ``make planted`` applies the deliberate test bugs of ``dv/mutants/planted.tsv`` to copies of the
-tree and runs each against ``bwd_same_row_late_response``. Both release a hazard entry at the
-last W beat of its row instead of at the write response, and the second also drops the two
-assertions that would catch it inside the update unit. The testbench's write memories make
-written data visible at the write response, or at a random cycle between the last W beat and
-it, so a read that overtakes the response reads the old row. The second bug was caught by the
-memory image comparison and by the write log, and with data made visible at W it was caught
-by the write log alone.
+tree and runs each against the test named in its row. These are deliberate test bugs, never
+applied to the product. All 14 are killed (``make planted MUTANT_JOBS=2``, 175 s of processor time
+in the test runs):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 28 22
+
+   * - Id
+     - Bug
+     - Test
+     - First check that fails
+   * - p01
+     - A hazard entry is released at the last W beat of its row
+     - ``bwd_same_row_late_response`` (``train_reduced``)
+     - ``a_one_update``
+   * - p02
+     - p01 without the assertions that tie issues and responses to the wait bits
+     - ``bwd_same_row_late_response`` (``train_reduced``)
+     - write log
+   * - p03
+     - A snoop of a pending line leaves its drop bit clear
+     - ``cache_train_snoop_backward`` (``train_reduced``)
+     - ``a_stale_not_valid``
+   * - p04
+     - An unpin command keeps the stored pins
+     - ``cache_flash_clear`` (``reduced``)
+     - ``a_victim_free``
+   * - p05
+     - The merge window's head is marked done by another entry's last line
+     - ``sum_random_a`` (``reduced``)
+     - ``a_free_count``
+   * - p06
+     - A chunk combines with the partial below it at any level of the merge tree
+     - ``sum_many_chunks`` (``reduced``)
+     - output stream
+   * - p07
+     - The reorder buffer's beat count is not cleared at RLAST
+     - ``rob_same_parity`` (``reduced``)
+     - ``a_r_last_at_len``
+   * - p08
+     - The second piece of a row split at a 4 KB page gets the unsplit row's burst length
+     - ``sum_dim_edges`` (``reduced``)
+     - ``a_row_bytes_arrive``
+   * - p09
+     - An index equal to the row count is taken as in range
+     - ``oob_zero`` (``reduced``)
+     - output stream
+   * - p10
+     - The Adagrad rate division has its operands swapped
+     - ``bwd_random`` (``train_reduced``)
+     - write log
+   * - p11
+     - The gather ignores the upper word of a 64-bit index
+     - ``oob_high_word`` (``reduced``)
+     - output stream
+   * - p12
+     - A sum starts at +0 instead of -0
+     - ``fmt_special_values`` (``default``)
+     - output stream
+   * - p13
+     - The replacement tree points toward the half just used
+     - ``cache_plru_order`` (``reduced``)
+     - hit count
+   * - p14
+     - The update unit ignores the upper word of a 64-bit backward index
+     - ``bwd_high_word`` (``train_reduced``)
+     - write log
+
+p06 changes only the order in which a bag's chunk sums are added, so it shows that the output
+compare is bit-exact (1 to 15 ulps). p11, p13 and p14 survived every test that they were first run
+against, and ``oob_high_word``, ``cache_plru_order`` and ``bwd_high_word`` were added for them.
+p06 survived ``sum_random_a`` on the reduced build, which was not looked into. The testbench's
+write memories make written data visible at the write response, or at a random cycle between
+the last W beat and it, so under p01 and p02 a read that overtakes the response reads the old
+row.
 
 Formal proofs
 =============
@@ -623,11 +739,55 @@ sends its AR at its first line that is not valid and looks up its later lines be
 the lookup ends no later than ARLEN cycles after the AR or the first accepted beat, whichever
 comes first. The test counts a write from that latest end less ARLEN + 7 cycles up to the AR.
 A write after the AR is not counted, because nothing at the ports shows that the lookup was still
-running. The test reads each pooled row back six and then fourteen bags later, and it reaches
-1 such read on the training build and 3 on the reduced training build (seed 325, ``make test``),
-against its requirement of at least one. With seeds 1 and 2 it reached 5 and 7 on the training
-build and 2 and 2 on the reduced training build. No top-level test can see whether a hit was
-waiting on the way that a miss needed.
+running. A read that misses at its first line therefore counts only a write in the few cycles
+before its AR, and most reads of the four rounds that read each pooled row back six and fourteen
+bags later miss there. The last round reads one row four times in each of 48 bags, so that the
+row stays in every port's cache, and writes every pooled row, all equal, into the same bytes
+behind it, so that each write lands on the row's last line while a read that hits the lines
+before it is still being looked up. Its write responses take 20 to 80 cycles, because with
+faster responses the next bags' reads look the line up only after the snoop. The test requires
+at least 10 such reads. No top-level test can see whether a hit was waiting on the way that a
+miss needed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Seed 325 (CI)
+     - Seed 1
+     - Seed 2
+     - Seed 3
+   * - ``train``
+     - 84
+     - 98
+     - 98
+     - 94
+   * - ``train_reduced``
+     - 24
+     - 28
+     - 26
+     - 30
+
+The table gives the reads with a line written during their lookup, from ``make test
+TEST_ARGS="--no-unit --only cache_train_snoop_forward --build BUILD --seed SEED"``. Before the
+hot-row round the test reached 1 and 3 at seed 325.
+
+``cache_overlap_reset`` runs on ``default``, ``reduced``, ``train`` and ``train_reduced`` and puts
+into one run what the other cache tests take one at a time: invalidate, unpin and disable
+commands, pin window writes, a row SLVERR and ready gaps on every port, with pin windows above
+4 GB and across the top of the address space, jobs with the no-allocate and
+invalidate-before-start bits, and 64-line rows so that commands land inside long lookups. It
+checks the counter identity over each phase, no hit, no pin overflow and no pinned line read again
+after an invalidation, and then resets the block in mid-traffic (inside a backward job on the
+training builds). From the first cycle after the reset every cache register and counter must
+read 0, and rows rewritten after the reset must read new with no hit. Before it, no top-level run
+reset the block with the cache enabled, and every cache table lay below 4 GB.
+``cache_overlap_random_init`` runs the same test from a random state of every flop, with a check
+that no line is valid before the first invalidation, and ``cache_overlap_reset_range`` runs it
+on the largest, two-port, 64-read and largest training builds outside CI. Its exact hit counts
+hold only on one-port builds. On four-port builds it checks for each line and port that no pinned
+line is read again. ``cache_plru_order`` fills the four ways of two sets on the reduced build,
+hits one line and checks which way the next miss replaces, which no other test checked.
 
 In the inference variant memory does not change while jobs run, so a line that a fault leaves
 valid or pinned shows only where a test counts hits or pin overflows exactly. ``cache_flash_clear``
@@ -654,6 +814,55 @@ Memory beats first, with a hit beat taking the path after 16 cycles of waiting, 
 arbitration kept. A miss now goes to memory at its first line that is not valid. What is left
 is taken to be the lookup pipeline's six cycles between a read's handshake and its AR, which
 has not been measured apart.
+
+Reset and random start
+======================
+
+The testbench asserts rst_ni at time 1, before the first rising clock edge at time 5, and
+releases it after ten clock edges. Inside the block only the two flops of the reset synchronizer
+(``u_rst_sync``) see rst_ni, and every other flop is cleared by the synchronizer's output. The
+simulator clears a flop only when that output falls. From a random two-state start the output can
+already be low, and the flops that it clears then keep their random values up to the first clock
+edge, where silicon clears them as soon as the reset is low. To avoid this, the testbench forces
+both synchronizer flops high at time 0 and releases them just before it asserts rst_ni.
+Gate-level runs start from X, where the fall from X clears the flops, and skip the force. The
+reset checks (``a_quiet_in_reset``, the units' other ``*_in_reset`` assertions and the
+testbench's own) are sampled at every clock edge of reset, from the first one.
+
+Without the force, ``random_init`` on ``default`` failed at time 5 at seeds 2, 4, 5, 6, 7, 10 and
+343 and passed at 1, 3 (its CI seed), 8 and 9, with every port's valid high in reset and nothing
+failing later. With it, ``random_init`` passes at seeds 1 to 12 and 343 on ``default`` and
+``train``, and ``cache_overlap_random_init`` at seeds 343, 1, 2 and 4 on ``reduced`` and
+``train_reduced`` (``make test TEST_ARGS="--no-unit --only NAME --build BUILD --seed N"``).
+
+A flop that lacks its reset is caught only from a start that sets it. With the reset of the index
+port's ARVALID removed on a copy of the tree (a deliberate test bug), ``random_init`` on
+``default`` failed at seeds 2, 4, 6, 9, 10 and 12 and passed at the others, its CI seed among
+them. CI therefore runs the test from three starts (``random_init``, ``random_init_second`` and
+``random_init_third``, seeds 3, 4 and 6), which misses such a flop at about one start in eight.
+
+Same-row release
+================
+
+``same_row_release`` checks that an index whose hazard entry is released in the cycle it is
+looked up is held and then claims the entry. The lookup does not show at the ports, so a
+testbench monitor (``dv/tb/tb_release_probe.sv``) infers it for each job that the test names.
+Each job updates one row in bag 0 and again at the end of bag 1, after 70 to 80 other rows that
+are looked up one a cycle, so that the second update's lookup steps one cycle at a time across
+the release of the first. The monitor takes the spacing from the row read just before the
+second update to that update's own read. An index that found its entry free gives the smallest
+spacing, and an index held in the release cycle gives one cycle more. A parked index can also
+give one cycle more, so a job counts only where the job one row later took the free path. The
+test requires at least one such job. At its own seed (314) and at seeds 1, 2 and 3 the job with
+75 other rows was counted, and no other. Copies of the sweep that stop short of the release (50
+to 66 other rows) or start past it (77 to 93) both fail.
+
+The test's older sweep of bag 1's gradient row delay stays in it but cannot reach the case,
+because bag 0's row read returns behind bag 1's gradient row on port 0. A later gradient row
+delays bag 0's write response by as much, and bag 1's index parks at every delay (in a sweep of
+delays 0 to 120 the second update's read always came 26 cycles after the write response). The
+run takes 223,478 cycles at seed 314 instead of 217,502, and its processor time did not change
+measurably.
 
 Backward rate
 =============

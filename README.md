@@ -193,7 +193,6 @@ These are limits of the design and of its checks:
 - The formal proofs are bounded at 9 to 20 cycles, because unbounded proofs of the merge unit and the hazard table did not converge within minutes.
 - The cache's four mutants are all in control logic, because the mutant script's classifier finds no data line in the cache.
 - Mutant m22 is waived, because it changes only the cycle in which a weighted chunk takes its slot, never a result or the order at a port, which rests on reading the code.
-- A coverage run stopped by the wall-clock limit leaves its simulator running, because `dv/coverage/sim.sh` starts it as a child and the limit stops only the script.
 - Several top-level cache checks are exact only on one-port builds, because the port that reads a row is not specified.
 - The cache unit testbench cannot see line state, so in random traffic a hit lost to a spurious miss passes unseen there.
 - Only `cache_train_snoop_backward` and `cache_train_snoop_forward` can show a stale fill of a miss sent before its lookup ended, because the other tests' row memories take a beat's data when the beat goes out.
@@ -204,14 +203,23 @@ These are limits of the design and of its checks:
 - In the largest builds the reducers' drain buffers and the merge unit's output buffer are kept in flops over 4,096 bits, because the next unit takes their head in the same cycle.
 - Unpacking an INT8 or INT4 row takes one cycle more than its lines need, because the beat that carries the scale and bias carries no line.
 - The line state's ring of queued hits holds a second copy of the set and way of each hit that the hit queue also holds (about 640 flops a port), because the line state and the data path keep their own queues.
-- `dv/coverage/cover_cache_internal.sv` still sweeps the cache's line arrays every cycle in the coverage builds, because only the fill checker was rewritten for simulation speed, and the other checkers' and monitors' shares of simulation time were not told apart from the noise of a loaded machine.
-- The fill checker's simulation form, a log of completed snoops, was compared with the per-line sweep it replaced in side-by-side runs, not proved equal, because the proofs keep the sweep. A read that meets more than 4,096 snoops fails `a_log_depth` rather than going unchecked.
+- The cover points of `dv/coverage/cover_cache_internal.sv` follow only the sets that a cycle writes, and every set after an invalidate or unpin, so a fault that changes a line that the cycle does not name shows there only after the next command. Both forms gave the same counts in every run compared, and a fault that clears the next set's pinned bits made them differ.
+- The fill checker's two forms, the per-line sweep of the proofs and the log of completed snoops of simulation, are proved to agree on every memory beat only to 11 cycles from reset in the 8-line cache (`cache_small log`), which holds the first stale beats but not the 16 cycles of the fill proof, because deeper runs did not finish a step in several minutes. A read that meets more than 4,096 snoops fails `a_log_depth` rather than going unchecked.
+- A trial form of the fill checker that cleared its log entries in a loop gave a wrong model under the Yosys SystemVerilog reader, which was not looked into. The committed checker has no such loop.
 - The cover task of the 256-line cache stays on smtbmc with Bitwuzla, because btormc gave a trace there that broke the assumptions. The other cover tasks run on btormc and pass only once each trace replays in simulation.
-- `same_row_release` does not reach an entry released in the cycle it is looked up at its CI seed, because its delay sweep steps 7 cycles across a one-cycle window. `bwd_same_row` reaches that case.
-- The deliberate test bugs of `dv/mutants/planted.tsv` are two, both in the update unit's glue and both killed by one test, and no mutant or deliberate bug makes the fill checker's `a_stale_not_valid` fire in a top-level run.
-- The mutant script counts any exit code from 1 to 123 as a kill without reading the error, and its equivalence proofs (`dv/mutants/equiv.sh`) run on Yosys rather than on the team's equivalence checker, which was not tried for that step.
-- `cache_train_snoop_forward` reaches a write during a row read's lookup only once on the default training build at its seed (3 times on the reduced training build), because its window counts only writes before the AR, where the ports prove the lookup was running.
+- `same_row_release` reaches an update looked up in its entry's release cycle in one job of its 11-job sweep, which covers 5 cycles on either side of the release at the test's fixed latencies. A latency change of more than 5 cycles in the update unit or the cache moves the case out of the sweep, and the test then fails. Its monitor infers the lookup cycle from port timing, because the lookup does not show at the ports.
+- `sum_random_a` on the reduced build does not catch the deliberate test bug p06, a merge that folds a bag's chunk sums in another order, which `sum_many_chunks` catches. Why the random test misses it was not looked into.
+- Four of the 14 deliberate test bugs (p04, p05, p07, p08) are caught first by assertions inside the design, so they do not show whether the output compare alone would catch them.
+- The mutant script tells a testbench's set-up failure (a file it cannot open, a bad input line) from a failed check by a fixed list of the present testbenches' messages, so a new set-up message counts as a kill until it is added to the list.
+- The update data testbench stops on an access through a null handle in `check_gline` when mutant m37 corrupts the slot of a G line. m37 is still killed, because `a_free_offered` fires first.
+- The mutant equivalence proofs have a budget of 600 s each and took 3 to 5 minutes of wall time on one thread on a loaded machine, so a much busier machine could end one without an answer, which fails the mutant stage.
+- Most row reads of the first four rounds of `cache_train_snoop_forward` miss at their first line, so the testbench counts a write for them only in the few cycles before the AR, and its count of writes during a lookup (84 on the training build, 24 on the reduced training build) comes almost all from its hot-row round.
 - Mutant m25 is killed only by `weight_read_error`, because no other test reaches the state where the index unit's check of its registered ready report fails.
 - `rtl/post/cur_post.sv` stays at 88.8% of its branches under `make coverage`, because the coverage simulator counts no hit on the early returns of the FP16 and BF16 conversions whose values the tests produce, which was not looked into further.
 - The layouts with the thinnest margins are the index unit (WC setup +10.8 ps, after its hold margin of 20 ps) and the row path's control (WC hold +4.6 ps), because each unit is timed alone with port budgets on every port.
 - One of three runs of the Murphi model took 393 s on a loaded machine, over the five minutes the model is sized for, because it explores 1,477,371 states and the other work slowed it.
+- One run of `.ci/run` on another machine failed after 796 s, where the coverage stage's compile of the default build stopped with an error whose own message was not in the kept output. Two local runs of the same tree passed, and a full disk is the likelier cause (a compile on a nearly full disk ends with the same lines), but memory exhaustion is not ruled out. CI now prints the compiler's error lines with the free disk and memory, and a run leaves far less in `build/`.
+- A flop left without its reset fails the random-state reset tests only from starts that set it, so the three CI starts of `random_init` miss such a flop about once in eight. The testbench's start of the reset synchronizer names the instance `u_rst_sync` and its register `sync_q` in both tops, and the coverage build warns of a second driver on that register.
+- The testbench injects SLVERR by address range for as long as the range is set, so the specification's cases of an error on another read's beat of a pending line, beside the owner's OKAY beat, are tested only in the cache unit testbench.
+- No cover point counts a reset while cache reads are in flight, although `cache_overlap_reset` makes one in every run.
+- slang cannot read `dv/coverage/cover_cache.sv`, because it does not resolve the bind's type parameters, so that file is checked by the coverage simulator alone.
