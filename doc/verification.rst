@@ -49,30 +49,57 @@ all of its processes, during the lint of ``train_largest``, and 7.3 GB in ``buil
 .. list-table::
    :header-rows: 1
 
-   * - Cores
+   * - Tree
+     - Cores
      - Wall time
      - Processor time (user and system)
      - Result
      - Command
-   * - 8
+   * - this tree
+     - 6 (cores 2 to 7)
+     - 42 min 13 s
+     - 200 min (11,677 s user, 345 s system)
+     - 142 passed, 0 failed
+     - ``taskset -c 2-7 /usr/bin/time -v bash .ci/run``
+   * - this tree
+     - 2 (cores 0 and 1)
+     - 94 min 55 s
+     - 182 min (10,621 s user, 320 s system)
+     - 142 passed, 0 failed
+     - ``taskset -c 0,1 /usr/bin/time -v bash .ci/run``
+   * - before the mutant, reset and cache overlap changes
+     - 8
      - 26 min 26 s
      - 164 min (9,513 s user, 328 s system)
      - 135 passed, 0 failed
      - ``/usr/bin/time -v bash .ci/run``
-   * - 2
+   * - before the mutant, reset and cache overlap changes
+     - 2
      - 78 min 37 s
      - 155 min (8,994 s user, 297 s system)
      - 135 passed, 0 failed
      - ``taskset -c 0,1 /usr/bin/time -v bash .ci/run``
 
-Both runs were made on fresh clones of this tree with an empty ``HOME`` and nothing else running,
-the 2-core run first. In the 8-core run the stages ended after these wall times: elaboration
+The two runs of this tree were made at the same time on fresh clones with an empty ``HOME``, on
+two disjoint sets of cores of one machine, before ``dv/tests/run_times.txt`` and
+``dv/mutants/mutants_times.txt`` were written again from the 6-core run's logs, so each shared the memory and disk with the other
+for the 42 minutes of the 6-core run and took longer than it would alone. This tree adds about
+330 s of processor time in new test runs and 170 s in two proof tasks, and its mutant stage's
+test runs took 635 s against 921 s. A 2-core run of this tree with nothing else running was not
+made. The two runs of the tree before were made on fresh clones with nothing else running, the
+2-core run first. In the 6-core run the stages ended after these wall times: elaboration 479 s,
+lint 413 s, mutants 809 s, coverage 1,793 s, tests 2,514 s and formal 2,229 s, and the proofs took
+3,095 s of processor time. In the 2-core run: coverage 2,071 s, mutants 2,852 s, lint 3,121 s,
+elaboration 3,162 s and formal 3,533 s (2,975 s of processor time), and the tests ran with one job
+from 3,162 s and with both from 3,533 s to 5,677 s.
+
+In the 8-core run of the tree before, the stages ended after these wall times: elaboration
 81 s, lint 371 s, mutants 932 s, tests 1,091 s, coverage 1,461 s and formal 1,568 s. Its 191 test
 simulations took 3,282 s of processor time, the proofs 2,683 s, the coverage builds 665 s and
 1,005 s of wall time and their 44 runs 600 s, and the mutants' test runs 921 s. The formal
 stage sets its wall time, because it runs two proofs at a time from the start.
 
-In the 2-core run the stages ended after these wall times: coverage 1,551 s, mutants 2,456 s,
+In the 2-core run of the tree before, the stages ended after these wall times: coverage 1,551 s, mutants 2,456 s,
 formal 2,516 s, elaboration 2,569 s, lint 2,796 s and tests 4,702 s. The tests ran with one job
 from 2,569 s and with both from 2,796 s. Its 191 test simulations took 3,571 s of processor time
 (1,533 s of them on the full training build), the proofs 2,265 s, the coverage builds 572 s and

@@ -132,7 +132,7 @@ model`).
 ## Measured results
 
 Figures from `make test` on the default build unless named otherwise. The lint,
-elaboration, test, formal, coverage and mutant rows come from one run of `.ci/run` on 2 cores on
+elaboration, test, formal, coverage and mutant rows come from one run of `.ci/run` on 6 cores on
 this tree. The synthesis, layout and sign-off
 figures are in `doc/implementation.rst`.
 
@@ -159,10 +159,11 @@ figures are in `doc/implementation.rst`.
 | Line and branch coverage of the RTL, the 44 runs of `dv/coverage/runs.txt` on the default and training builds | 90% each, every exclusion with a reason, and the test plan's cover points | 99.2% of lines, 98.6% of branches, 185 of 185 cover points, none waived | `make coverage` |
 | Lint, Verilator `-Wall` and slang, 15 builds | pass, every waiver with a reason | pass, 30 runs | `make lint` |
 | Latches, loops, undriven and multiply driven nets, 15 builds | none unintended | pass, 15 builds | `make elab` |
-| Unit and top-level tests | pass, apart from the listed known issues | 130 passed, 0 failed, and the 4 listed known issues `cache_hot_zipf`, `bwd_rate_sgd`, `bwd_queue_fill` and `bwd_rate_adagrad` failed | `make test` |
-| Formal proofs, bounded | pass, with each depth stated | 23 of 23 tasks passed at depths of 9 to 20 cycles | `make formal` |
-| Mutants of `dv/mutants/mutants.tsv` | no survivor, at most two waived | 47 killed, 2 proved equivalent, 1 waived, 0 survived, of 50 rows | `make mutants` |
-| Run time of `.ci/run` on a fresh clone with an empty `HOME` | about 30 min on 8 cores, at most 100 min on 2 | 26 min 26 s on 8 cores (164 min of processor time), 78 min 37 s on 2 cores (155 min), each 135 passed, 0 failed | `/usr/bin/time -v bash .ci/run`, `taskset -c 0,1 /usr/bin/time -v bash .ci/run` |
+| Unit and top-level tests | pass, apart from the listed known issues | 137 passed, 0 failed, and the 4 listed known issues `cache_hot_zipf`, `bwd_rate_sgd`, `bwd_queue_fill` and `bwd_rate_adagrad` failed | `make test` |
+| Formal proofs, bounded | pass, with each depth stated | 25 of 25 tasks passed at depths of 9 to 20 cycles | `make formal` |
+| Deliberate test bugs of `dv/mutants/planted.tsv`, outside CI | no target | 14 of 14 killed, each by the test named in its row | `make planted` |
+| Mutants of `dv/mutants/mutants.tsv` | no survivor, at most two waived | 47 killed, 2 proved equivalent, 1 waived, 0 survived, 0 with no verdict, of 50 rows | `make mutants` |
+| Run time of `.ci/run` on a fresh clone with an empty `HOME` | about 30 min on 8 cores, at most 100 min on 2 | this tree: 94 min 55 s on 2 cores (182 min of processor time) and 42 min 13 s on 6 cores (200 min), both 142 passed, 0 failed, run at the same time on disjoint cores of one machine; no 8-core run and no 2-core run alone of this tree. The tree before these changes: 26 min 26 s on 8 cores (164 min), 78 min 37 s on 2 cores (155 min), each alone, 135 passed, 0 failed | `taskset -c 0,1 /usr/bin/time -v bash .ci/run`, `taskset -c 2-7 /usr/bin/time -v bash .ci/run`, `/usr/bin/time -v bash .ci/run` |
 | Synthesis at 575 MHz, the four shipped builds of default and reduced size | the stated clock met | met: default inference with 33 ps to spare, default training 38 ps, reduced inference 14 ps, reduced training 0 ps | `make synth`, `make synth SYNTH_TOP=cur_build_<build>` |
 | Layout at 575 MHz unit by unit, both reduced builds, both corners, routed netlists equal to their RTL | every net routed, no router DRC violation, no negative slack, every proof complete | every unit routed with no violation and no negative slack, all proved but the two register blocks, whose proofs ended with no answer | `make pnr`, `make pnr-report` |
 | Gate-level run from X of the synthesized reduced builds | the tests pass, every control output known after reset | pass: `gls_forward` and `gls_cache` on the reduced inference build, `gls_train` on the reduced training build, no X on any control output after reset | `make signoff-gls` |
