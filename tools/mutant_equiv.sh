@@ -14,11 +14,13 @@ mkdir -p "$5"
 out=$(cd "$5" && pwd -P)
 budget=${MUTANT_EQ_BUDGET:-600}
 threads=${MUTANT_EQ_THREADS:-1}
-lib_dir=${PLATFORM_DIR:-$FLOW_HOME/platforms/asap7}/lib/NLDM
-macros="fakeram7_64x256 fakeram7_256x256 fakeram7_256x32 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64"
-cells="asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
-  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
+
+# Take the libraries of the sign-off proof
+{ read -r lib_dir; read -r macros; read -r libraries; } < <(make -s -C "$original" --no-print-directory print-eq-libs)
+if [ -z "$libraries" ]; then
+  echo "equivalence: no libraries from the sign-off settings"
+  exit 3
+fi
 
 # Keep the inputs one folder below the real working folder, since eqcheck takes no link and
 # nothing in its own folder
@@ -49,39 +51,13 @@ if ! (cd "$mutant" && SYNTH_STAGES="$check/in/stages" SYNTH_THREADS="$threads" \
 fi
 cp "$out/syn/$module.v" "$check/in/net.v"
 
-# Write the job with every library of synthesis
-libs=""
-for lib in $cells; do
-  libs="$libs'$lib_dir/$lib', "
-done
-for macro in $macros; do
-  libs="$libs'$lib_dir/$macro.lib', "
-done
-cat > "$check/job.yaml" <<JOB
-input_paths:
-  - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: '$module'
-verilog_design2_top: '$module'
-liberty_files: [${libs%, }]
-mode: replace
-golden_x: free
-coarse_cells: true
-hints: ['in/stages']
-threads: $threads
-budget_wall_s: $budget
-report_json: 'report.json'
-JOB
-
-# Name the clock and the reset where the unit has them, and hold the reset over the two-stage
-# synchronizer
+# Fill in the sign-off job, without the clock or reset where the unit has none
+libs=$(for lib in $libraries; do printf "'%s/%s', " "$lib_dir" "$lib"; done)
+sed -e "s|{top}|$module|g" -e "s|{libs}|${libs%, }|" -e "s|{threads}|$threads|" \
+  -e "s|{budget}|$budget|" -e "/^budget_rss_gb:/d" "$original/tools/eq_job.yaml" > "$check/job.yaml"
 ports=$(sed -n "/^module $module(/,/);/p" "$check/in/ref.v")
-if grep -qw clk_i <<< "$ports"; then
-  echo "clock: ['clk_i']" >> "$check/job.yaml"
-fi
-if grep -qw rst_ni <<< "$ports"; then
-  printf 'reset: {rst_ni: 0}\nreset_cycles: 4\n' >> "$check/job.yaml"
-fi
+grep -qw clk_i <<< "$ports" || sed -i "/^clock:/d" "$check/job.yaml"
+grep -qw rst_ni <<< "$ports" || sed -i "/^reset/d" "$check/job.yaml"
 
 # Prove the mutant's netlist equal to the original; only exit 0 passes
 echo "equivalence: proving, up to $budget s"

@@ -31,3 +31,9 @@ EQ_MEMORY  ?=
 SIGNOFF_TOOLS_ENV = CUR_EQ_REF='$(EQ_REF_CMD)' CUR_EQ_RUN='$(EQ_RUN_CMD)' CUR_EQ_JOB='$(EQ_JOB)' \
                     CUR_EQ_LIBS="$(EQ_LIBS)" CUR_EQ_BUDGET='$(EQ_BUDGET)' \
                     CUR_EQ_THREADS='$(EQ_THREADS)' CUR_EQ_MEMORY='$(EQ_MEMORY)' CUR_SIM='$(GLS_SIM_CMD)'
+
+# Library folder, macros and libraries of the proof, for the mutant equivalence script
+print-eq-libs:
+	@echo '$(EQ_LIB_DIR)'
+	@echo '$(EQ_MACROS)'
+	@echo '$(EQ_CELL_LIBS)'
