@@ -120,7 +120,7 @@ PNR_UNITS_train_reduced := glue split gather rob cache unpack reduce merge post 
                            train_out_axi train_update_front train_update_adagrad train_update_grad \
                            train_update_sum train_update_row_ctl train_update_lanes \
                            train_update_read train_update_write train_update_hazard train_update_rows \
-                           train_update_glue train_core_merge
+                           train_update_job train_core_merge
 PNR_UNITS ?= $(PNR_UNITS_$(PNR_BUILD))
 
 # Layout of every unit of one build at the stated clock, outside CI; a failed unit stops none

@@ -72,7 +72,7 @@ cases, gave the same sums from both forms.
 The gather unit adds the table base to the row product in 32-bit halves over three stages, with
 the carry into the high half last, so that no stage holds more than one 32-bit add. A single
 64-bit add missed the clock by 5 ps in the gather unit of the default build. The update unit's
-control between its parts (``row_addr_q`` in ``cur_update_glue``) goes one step further and adds
+control between its parts (``row_addr_q`` in ``cur_update_ctl_job``) goes one step further and adds
 the cross terms of the row product and the low base in 16-bit halves, with their carries a
 stage later, and it reads the state base from the job table a cycle ahead, as it does the table
 base. The halves need no extra stage in either unit, and the latency is unchanged.
@@ -266,8 +266,8 @@ sets them as the build does. ``cur_unit_<unit>.sv`` holds a unit of the reduced 
    * - ``train_update_rows``
      - the row read queue, a ``cur_update_queue`` of 128 reads
      - once, training
-   * - ``train_update_glue``
-     - ``cur_update_glue``, the issue pipeline, releases, errors and completion
+   * - ``train_update_job``
+     - ``cur_update_ctl_job``, the issue pipeline, releases, errors and completion
      - once, training
    * - ``train_core_merge``
      - the training core's two ``cur_stream_merge``
@@ -288,7 +288,7 @@ synthesis (``make pnr-synth PNR_UNIT=train_update``), past the 150,000 at which 
 out in parts, so ``make pnr PNR_BUILD=train_reduced`` lays out its parts: the front end
 (``cur_update_ctl_front``), the Adagrad control, the gradient loader, the ordered sum of squares,
 the row path's control and lanes, the read and write control, the hazard table, the row read
-queue and the control between these parts (``cur_update_glue``). ``cur_update`` itself holds only
+queue and the control between these parts (``cur_update_ctl_job``). ``cur_update`` itself holds only
 their instances and wires. The row path (``cur_update_row``) has 189,182 cells after synthesis
 (``make pnr-synth PNR_BUILD=train_reduced PNR_UNIT=train_update_row``), so its sixteen lanes are
 laid out as two halves of 70,436 cells apart from its control of 53,470 cells.
@@ -854,7 +854,7 @@ shares nine units with the inference build:
      - 0
      - 0
      - pass
-   * - ``train_update_glue``
+   * - ``train_update_job``
      - 27,686
      - 3,864
      - 6

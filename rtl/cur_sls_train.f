@@ -53,7 +53,7 @@ rtl/update/cur_update_ctl_front.sv
 rtl/update/cur_update_ctl_read.sv
 rtl/update/cur_update_ctl_write.sv
 rtl/update/cur_update_ctl_adagrad.sv
-rtl/update/cur_update_glue.sv
+rtl/update/cur_update_ctl_job.sv
 rtl/update/cur_update.sv
 rtl/cache/cur_cache_state.sv
 rtl/cache/cur_cache_pin.sv

@@ -88,7 +88,7 @@ endmodule
 bind cur_update tb_update_fill u_update_fill (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
-    .credit_i  (32'(u_glue.issue_credit_q)),
+    .credit_i  (32'(u_ctl_job.issue_credit_q)),
     .push_i    ({
       u_adagrad.u_state_writes.push,
       u_adagrad.u_shadow.push,

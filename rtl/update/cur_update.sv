@@ -456,9 +456,9 @@ module cur_update #(
   );
 
   // Issue, beat routing, releases, errors and completion
-  cur_update_glue #(
+  cur_update_ctl_job #(
       .Cfg(Cfg)
-  ) u_glue (
+  ) u_ctl_job (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .job_table_i        (job_table_i),

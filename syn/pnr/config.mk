@@ -44,7 +44,7 @@ endif
 
 # Give the update unit's control between its parts a larger die, since its 5,850 pins, the job
 # table among them, need about 210 um of each edge
-PNR_WIDER_UNITS = cur_unit_train_update_glue
+PNR_WIDER_UNITS = cur_unit_train_update_job
 ifneq ($(filter $(DESIGN_NAME),$(PNR_WIDER_UNITS)),)
 export CORE_UTILIZATION =
 export DIE_AREA  = 0 0 220 220

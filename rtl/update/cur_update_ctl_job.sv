@@ -1,6 +1,6 @@
-// Update unit control between its parts
+// Update unit job control
 
-module cur_update_glue #(
+module cur_update_ctl_job #(
     parameter cur_pkg::cfg_t Cfg = cur_pkg::CfgTraining
 ) (
     input  logic                                                      clk_i,

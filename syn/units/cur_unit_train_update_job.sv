@@ -1,6 +1,6 @@
-// Control between the parts of the update unit of the reduced training build
+// Job control of the update unit of the reduced training build
 
-module cur_unit_train_update_glue (
+module cur_unit_train_update_job (
     input  logic                                                             clk_i,
     input  logic                                                             rst_ni,
     input  cur_pkg::job_t             [cur_pkg::CfgTrainingReduced.jobs-1:0] job_table_i,
@@ -93,9 +93,9 @@ module cur_unit_train_update_glue (
     output cur_pkg::done_t                                                   done_o
 );
 
-  cur_update_glue #(
+  cur_update_ctl_job #(
       .Cfg(cur_pkg::CfgTrainingReduced)
-  ) u_update_glue (
+  ) u_ctl_job (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .job_table_i        (job_table_i),
