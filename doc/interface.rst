@@ -398,7 +398,7 @@ address outside these is unmapped. Unused bits read 0.
    * - 0x004
      - VERSION
      - RO
-     - [31:16] major version, [15:0] minor version. Reads 0x00010001 (version 1.1)
+     - [31:16] major version, [15:0] minor version. Reads 0x00010002 (version 1.2)
    * - 0x008
      - BUILD0
      - RO
@@ -674,7 +674,7 @@ A descriptor is 128 bytes, little endian. Reserved fields are ignored.
    * - 0x10
      - 14:12
      - row format
-     - 0 FP32, 1 FP16, 2 BF16, 3 INT8, 4 INT4
+     - 0 FP32, 1 FP16, 2 BF16, 3 INT8, 4 INT4, 5 FP8 E4M3, 6 FP8 E5M2
    * - 0x10
      - 15
      - reserved
@@ -790,7 +790,7 @@ error) and emits nothing, and the ring goes on:
 
 * D is 0 or above 1024,
 * log2 C is outside 4 to 12,
-* the row format is above 4, the output format is 3, or op is 2 or 3,
+* the row format is 7, the output format is 3, or op is 2 or 3,
 * pooling is weighted sum and weights are not enabled,
 * op is backward in the inference variant, or op is backward with max pooling,
 * op is backward with the Adagrad optimizer and the state base is not a
@@ -847,6 +847,12 @@ modulo 2^64. Rows may overlap and may sit at any byte alignment.
    * - INT4
      - ceil(D / 2) + 4
      - unsigned nibble q of the byte at a + floor(e / 2), the low nibble for even e and the high nibble for odd e, FP16 scale at a + ceil(D / 2), FP16 bias 2 bytes later
+   * - FP8 E4M3
+     - D
+     - E4M3 byte at a + e
+   * - FP8 E5M2
+     - D
+     - E5M2 byte at a + e
 
 Completion record
 =================
@@ -932,8 +938,8 @@ Row values
 
 Each element of a row read from the table becomes one binary32 value x.
 
-1. FP16 and BF16 elements are widened exactly. FP32 elements are taken as they
-   are.
+1. FP16, BF16, E4M3 and E5M2 elements are widened exactly (see the table below).
+   FP32 elements are taken as they are.
 2. INT8 and INT4 elements are dequantized as x = add(mul(s, q), t), with s and t
    the row's scale and bias widened exactly and q the unsigned code as an exact
    binary32 value.
@@ -941,6 +947,47 @@ Each element of a row read from the table becomes one binary32 value x.
    position.
 4. A NaN x is replaced by 0x7FC00000, so even a value that is only loaded or
    carried comes out canonical.
+
+The two FP8 formats are those of the OCP 8-bit floating point specification. A
+code is a sign bit S, an exponent field E and a mantissa field M. E4M3 has a bias
+of 7 and no infinity, and E5M2 has a bias of 15.
+
+.. list-table:: FP8 codes and their binary32 values
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Class
+     - E4M3 codes
+     - E5M2 codes
+     - Value
+   * - zero
+     - E = 0, M = 0
+     - E = 0, M = 0
+     - +0 or -0, by S
+   * - subnormal
+     - E = 0, M = 1 to 7
+     - E = 0, M = 1 to 3
+     - (-1)^S x M x 2^-9 (E4M3), (-1)^S x M x 2^-16 (E5M2)
+   * - normal
+     - E = 1 to 15, except E = 15 with M = 7
+     - E = 1 to 30
+     - (-1)^S x (1 + M / 8) x 2^(E - 7) (E4M3), (-1)^S x (1 + M / 4) x 2^(E - 15) (E5M2)
+   * - largest finite
+     - E = 15, M = 6 (0x7E, 0xFE)
+     - E = 30, M = 3 (0x7B, 0xFB)
+     - 448 (E4M3), 57,344 (E5M2), signed by S
+   * - infinity
+     - none
+     - E = 31, M = 0 (0x7C, 0xFC)
+     - +inf or -inf, by S
+   * - NaN
+     - E = 15, M = 7 (0x7F, 0xFF)
+     - E = 31, M = 1 to 3
+     - 0x7FC00000 at the unpack output
+
+E4M3 codes S.1111.000 to S.1111.110 are finite, from 256 to 448. Every FP8 value is
+exact in binary32, and the smallest E4M3 and E5M2 subnormals (2^-9 and 2^-16) are
+normal binary32 values.
 
 An out-of-range index under the zero policy gives a row of +0 in every element,
 which is not weighted. It takes part in the pooling like any other row, counts
@@ -1020,7 +1067,7 @@ Gradient row G_b of bag b is D FP32 values at gradient base + b x gradient
 stride. The gradient g of one index position is G_b for sum, mul(w, G_b) for
 weighted sum and mul(G_b, fl(1 / n)) for mean, each element by element, with n
 as in the forward pass. The table row is FP32 or, with the table format bit
-set, BF16, and the row format field is ignored. A BF16 row is
+set, BF16, and the row format field is ignored, the FP8 codes included. A BF16 row is
 widened exactly, updated in FP32 and rounded back to nearest even.
 
 .. list-table::
@@ -1577,6 +1624,13 @@ later chunk of the same group then reaches the reducer behind it in issue
 order, and up to two chunks hold one group at a time. In a build of two
 reducers and four ports, two ports feed each reducer, so a group is held until
 the reducer drains its chunk.
+
+An FP8 row of dimension 64 is 64 bytes, one beat, so four row ports can deliver
+256 elements a cycle. The eight 16-lane reducers of the default build take 128,
+so with FP8 rows the reducers bound the job at half the row ports' beat slots,
+a row every 4 cycles a reducer (32 rows every 16 cycles over eight reducers at
+D = 64). ``target1_e4m3`` in ``make test`` measures the target 1 workload with
+E4M3 rows against that bound.
 
 The hot-row cache saves memory bandwidth and latency on rows that jobs read
 again while their lines are held, because a hit issues no memory read and its

@@ -376,7 +376,9 @@ package cur_pkg;
     RowFp16 = 3'd1,
     RowBf16 = 3'd2,
     RowInt8 = 3'd3,
-    RowInt4 = 3'd4
+    RowInt4 = 3'd4,
+    RowE4m3 = 3'd5,
+    RowE5m2 = 3'd6
   } row_fmt_e;
 
   typedef enum logic [1:0] {
@@ -958,7 +960,7 @@ package cur_pkg;
 
   localparam logic [31:0] IdValue = 32'h4355_534C;
   localparam logic [15:0] VersionMajor = 16'd1;
-  localparam logic [15:0] VersionMinor = 16'd1;
+  localparam logic [15:0] VersionMinor = 16'd2;
   localparam logic [31:0] VersionValue = {VersionMajor, VersionMinor};
 
   // Ring control and status bits
@@ -993,14 +995,20 @@ package cur_pkg;
   localparam logic [15:0] Fp16QNaN = 16'h7E00;
   localparam logic [15:0] Bf16QNaN = 16'h7FC0;
 
-  // Row bytes of one element, times two for INT4
+  // Row bytes of a row of dim elements
   function automatic logic [DimW+2:0] row_bytes(logic [2:0] fmt, logic [DimW-1:0] dim);
     unique case (fmt)
       RowFp32: return {1'b0, dim, 2'b00};
       RowFp16, RowBf16: return {2'b00, dim, 1'b0};
       RowInt8: return {2'b00, dim} + 4;
+      RowE4m3, RowE5m2: return {3'b000, dim};
       default: return {3'b000, dim[DimW-1:1]} + dim[0] + 4;
     endcase
+  endfunction
+
+  // Row formats of one byte an element, which take the byte path of unpack
+  function automatic logic fmt_fp8(logic [2:0] fmt);
+    return fmt == RowE4m3 || fmt == RowE5m2;
   endfunction
 
 endpackage

@@ -17,9 +17,9 @@
 #define CUR_SLS_CACHE_CMD      0x024u
 
 #define CUR_SLS_ID_VALUE       0x4355534Cu
-#define CUR_SLS_VERSION_VALUE  0x00010001u
+#define CUR_SLS_VERSION_VALUE  0x00010002u
 
-/* VERSION fields: 0x00010001 is version 1.1 */
+/* VERSION fields: 0x00010002 is version 1.2 */
 #define CUR_SLS_VERSION_MAJOR(v)    (((uint32_t)(v) >> 16) & 0xFFFFu)
 #define CUR_SLS_VERSION_MINOR(v)    ((uint32_t)(v) & 0xFFFFu)
 
@@ -147,7 +147,9 @@ enum cur_sls_row_fmt {
   CUR_SLS_ROW_FP16 = 1,
   CUR_SLS_ROW_BF16 = 2,
   CUR_SLS_ROW_INT8 = 3,
-  CUR_SLS_ROW_INT4 = 4
+  CUR_SLS_ROW_INT4 = 4,
+  CUR_SLS_ROW_E4M3 = 5,
+  CUR_SLS_ROW_E5M2 = 6
 };
 
 enum cur_sls_pool {

@@ -337,7 +337,7 @@ module cur_regs #(
         beat_desc_err = (beat_view.dim == '0) || (beat_view.dim > DimW'(MaxDim))
             || (beat_view.log2_chunk < Log2ChunkW'(MinLog2Chunk))
             || (beat_view.log2_chunk > Log2ChunkW'(MaxLog2Chunk))
-            || (beat_view.row_fmt > RowInt4)
+            || (beat_view.row_fmt > RowE5m2)
             || (beat_view.pool == PoolWeighted && !beat_view.weights_en)
             || (beat_view.out_fmt == 2'd3) || beat_view.op[1]
             || (beat_view.op == OpBackward && !Cfg.training)
