@@ -277,8 +277,7 @@ counts clock cycles from the release of reset.
 
 The times of the bounded ``merge_order`` tasks are wall-clock seconds with four
 tasks at a time, and the others are processor seconds. The cover times were
-measured on btormc, and Proof engines in Verification gives them beside those
-of the earlier engine. The cover tasks show how far the bounds reach. The first
+measured on btormc. The cover tasks show how far the bounds reach. The first
 combine of two chunks ends at cycle 9, so every merge task checks traces
 through combines. In the deep proof a window index is used a second time at
 cycle 13, and a combine at stack level 2 whose operands are both combines ends
@@ -690,8 +689,7 @@ reset. The times are processor seconds as ``formal/run.sh`` reports them. Those
 of ``cache_victim victim`` and ``cache_victim cover`` were measured with four
 tasks at a time on a machine shared with other work, where the wall-clock time
 was two to four times the processor time. The others were measured with the
-present engines and two tasks at a time, and Proof engines in Verification
-gives them beside the figures of the earlier engines.
+present engines and two tasks at a time.
 
 At 256 lines a lookup commits four cycles after the read is accepted and a
 fill reaches the line state two cycles after its beat, so the depth of 14
