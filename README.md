@@ -113,8 +113,8 @@ their versions and their own commands are in `tools/` (`tools/README.rst`).
 | Document | Contents |
 |---|---|
 | `doc/interface.rst` | interface specification: ports, registers, descriptors, arithmetic, the hot-row cache, errors and ordering |
-| `doc/implementation.rst` | synthesis, the hot-row cache's line state, layout unit by unit, netlist sign-off and the design limits |
-| `doc/verification.rst` | tests, CI stages and times, coverage, mutants, the cache tests, the backward rate and the deep-bag runs |
+| `doc/implementation.rst` | synthesis, the hot-row cache's line state, the floorplan and layout unit by unit, netlist sign-off and the design limits |
+| `doc/verification.rst` | the test plan, the reference model, how the targets are measured, the backward rate, running the checks and CI, coverage, proofs, mutants and the limits of the checks |
 | `doc/formal.rst` | formal proofs of merge ordering, split credits, the hazard table and the hot-row cache, with their sizes, depths and results |
 | `doc/models.rst` | Murphi ordering models of split and merge, the hazard table and the cache line states |
 | `doc/design_review.rst` | design review findings and their fixes |
@@ -134,7 +134,7 @@ model`).
 Figures from `make test` on the default build unless named otherwise. The lint,
 elaboration, test, formal, coverage and mutant rows come from one run of `.ci/run` on 6 cores on
 this tree. The synthesis, layout and sign-off
-figures are in `doc/implementation.rst`.
+figures are in Implementation, and the CI stage times and backward rates in Verification.
 
 | Requirement | Target | Measured | Make target or test |
 |---|---|---|---|
@@ -163,7 +163,7 @@ figures are in `doc/implementation.rst`.
 | Formal proofs, bounded | pass, with each depth stated | 25 of 25 tasks passed at depths of 9 to 20 cycles | `make formal` |
 | Deliberate test bugs of `dv/mutants/planted.tsv`, outside CI | no target | 14 of 14 killed, each by the test named in its row | `make planted` |
 | Mutants of `dv/mutants/mutants.tsv` | no survivor, at most two waived | 47 killed, 2 proved equivalent, 1 waived, 0 survived, 0 with no verdict, of 50 rows | `make mutants` |
-| Run time of `.ci/run` on a fresh clone with an empty `HOME` | about 30 min on 8 cores, at most 100 min on 2 | this tree: 94 min 55 s on 2 cores (182 min of processor time) and 42 min 13 s on 6 cores (200 min), both 142 passed, 0 failed, run at the same time on disjoint cores of one machine; no 8-core run and no 2-core run alone of this tree. The tree before these changes: 26 min 26 s on 8 cores (164 min), 78 min 37 s on 2 cores (155 min), each alone, 135 passed, 0 failed | `taskset -c 0,1 /usr/bin/time -v bash .ci/run`, `taskset -c 2-7 /usr/bin/time -v bash .ci/run`, `/usr/bin/time -v bash .ci/run` |
+| Run time of `.ci/run` on a fresh clone with an empty `HOME` | about 30 min on 8 cores, at most 100 min on 2 | 94 min 55 s on 2 cores (182 min of processor time) and 42 min 13 s on 6 cores (200 min), both 142 passed, 0 failed, run at the same time on disjoint cores of one machine, with no 8-core run | `taskset -c 0,1 /usr/bin/time -v bash .ci/run`, `taskset -c 2-7 /usr/bin/time -v bash .ci/run` |
 | Synthesis at 575 MHz, the four shipped builds of default and reduced size | the stated clock met | met: default inference with 33 ps to spare, default training 38 ps, reduced inference 14 ps, reduced training 0 ps | `make synth`, `make synth SYNTH_TOP=cur_build_<build>` |
 | Layout at 575 MHz unit by unit, both reduced builds, both corners, routed netlists equal to their RTL | every net routed, no router DRC violation, no negative slack, every proof complete | every unit routed with no violation and no negative slack, all proved but the two register blocks, whose proofs ended with no answer | `make pnr`, `make pnr-report` |
 | Gate-level run from X of the synthesized reduced builds | the tests pass, every control output known after reset | pass: `gls_forward` and `gls_cache` on the reduced inference build, `gls_train` on the reduced training build, no X on any control output after reset | `make signoff-gls` |
@@ -172,7 +172,8 @@ figures are in `doc/implementation.rst`.
 ## Known issues
 
 Each line is a limit of this release, with its reason. None of them is a data corruption or a
-hang. The details are in `doc/verification.rst` and `doc/implementation.rst`.
+hang. Implementation, Design limits, gives the limits of the design in more detail, and
+Verification, Limits of the checks, the limits of the testbench, the checkers and the scripts.
 
 These tests are listed in `dv/tests/known_issues.txt`, so they run and report but do not fail CI:
 
@@ -181,46 +182,26 @@ These tests are listed in `dv/tests/known_issues.txt`, so they run and report bu
 - `bwd_queue_fill` meets no stop while the state words and state writes are full, and the state reads and sum requests peak at 127 and 126 of 128, because they share the issue credits and hazard entries with the queues around them.
 - `cache_hot_zipf` takes 0.9% more cycles on average with the cache enabled than disabled over ten seeds (15,338 against 15,290 at its own seed), against the specification's rule, which is taken to be the lookup pipeline's six cycles between a read's handshake and its AR.
 
-These are limits of the design and of its checks:
+These checks fail or are missing:
 
 - `make pnr-report` fails on both reduced builds, because the equivalence proofs of the register blocks (`regs` and `train_regs`) end with no answer after about 2,600 s, the 32 bits of the read data capture without reset left open. Every other unit passes.
 - The whole reduced builds have not been laid out, and unit figures predict no whole-build layout, because each unit alone is timed with port budgets on every port.
 - The synthesized whole builds have not been proved equal to the RTL, because the equivalence checker gave no answer on them.
+- The formal proofs are bounded at 9 to 20 cycles, because unbounded proofs of the merge unit and the hazard table did not converge within minutes.
+- The cache's stale fill, replacement of a valid way and lookup with every way taken are proved only on a cache of 8 lines in 2 sets, because the 256-line tasks stop at a depth of 14 cycles (Formal proofs, Hot-row cache results).
+- The Murphi model of the line states has one set of two ways and leaves out the pseudo-LRU order, the counters, the enable, reset and overlapping writes, to keep its run within five minutes (Ordering models, Cache line states).
+- Several top-level cache checks are exact only on one-port builds, because the port that reads a row is not specified.
+- Mutant m22 is waived, because it changes only the cycle in which a weighted chunk takes its slot, never a result or the order at a port, which rests on reading the code.
+
+These are limits of the design:
+
 - The reduced training build meets the clock in synthesis with no margin (0 ps), and the Adagrad control and the whole row path miss their unit estimates by 18 ps and 16 ps, in the FP adder and multiplier that every unit shares. Their layouts meet the clock, and faster FP units cost the default inference build 88 ps.
+- The layouts with the thinnest margins are the index unit (WC setup +10.8 ps, after its hold margin of 20 ps) and the row path's control (WC hold +4.6 ps), because each unit is timed alone with port budgets on every port.
 - A build with a cache adds four cycles to the idle latency (32 against 28 cycles), even with the cache disabled, because every read and beat passes the cache's registers.
 - The cache's RREADY at a row port depends combinationally on RVALID and RID, through a 256-way select of flops. AXI allows it, and synthesis and the cache unit's layout met it within the port budgets, but it leaves a combinational path from the memory side's RID to its RREADY that the system around the block must time.
-- The cache's stale fill, replacement of a valid way and lookup with every way taken are proved only on a cache of 8 lines in 2 sets, because the 256-line tasks stop at a depth of 14 cycles (`doc/formal.rst`).
-- The Murphi model of the line states has one set of two ways and leaves out the pseudo-LRU order, the counters, the enable, reset and overlapping writes, to keep its run within five minutes (`doc/models.rst`).
-- The formal proofs are bounded at 9 to 20 cycles, because unbounded proofs of the merge unit and the hazard table did not converge within minutes.
-- The cache's four mutants are all in control logic, because the mutant script's classifier finds no data line in the cache.
-- Mutant m22 is waived, because it changes only the cycle in which a weighted chunk takes its slot, never a result or the order at a port, which rests on reading the code.
-- Several top-level cache checks are exact only on one-port builds, because the port that reads a row is not specified.
-- The cache unit testbench cannot see line state, so in random traffic a hit lost to a spurious miss passes unseen there.
-- Only `cache_train_snoop_backward` and `cache_train_snoop_forward` can show a stale fill of a miss sent before its lookup ended, because the other tests' row memories take a beat's data when the beat goes out.
-- In the inference variant a line that a fault leaves valid or pinned shows only where a test counts hits or pin overflows exactly, because memory does not change while jobs run.
 - Updates of one row run one after another, each a full memory round trip (two with Adagrad), because the written row is read again from memory.
 - Distinct rows that share a hazard entry are serialized, which changes timing only, because the entry is the row index modulo a polynomial of degree 8.
 - With three reducers and four ports, reducer 0 takes about 18% more rows than the others and not twice as many, because the limit lies at its input, which has not been traced further.
 - In the largest builds the reducers' drain buffers and the merge unit's output buffer are kept in flops over 4,096 bits, because the next unit takes their head in the same cycle.
 - Unpacking an INT8 or INT4 row takes one cycle more than its lines need, because the beat that carries the scale and bias carries no line.
 - The line state's ring of queued hits holds a second copy of the set and way of each hit that the hit queue also holds (about 640 flops a port), because the line state and the data path keep their own queues.
-- The cover points of `dv/coverage/cover_cache_internal.sv` follow only the sets that a cycle writes, and every set after an invalidate or unpin, so a fault that changes a line that the cycle does not name shows there only after the next command. Both forms gave the same counts in every run compared, and a fault that clears the next set's pinned bits made them differ.
-- The fill checker's two forms, the per-line sweep of the proofs and the log of completed snoops of simulation, are proved to agree on every memory beat only to 11 cycles from reset in the 8-line cache (`cache_small log`), which holds the first stale beats but not the 16 cycles of the fill proof, because deeper runs did not finish a step in several minutes. A read that meets more than 4,096 snoops fails `a_log_depth` rather than going unchecked.
-- A trial form of the fill checker that cleared its log entries in a loop gave a wrong model under the Yosys SystemVerilog reader, which was not looked into. The committed checker has no such loop.
-- The cover task of the 256-line cache stays on smtbmc with Bitwuzla, because btormc gave a trace there that broke the assumptions. The other cover tasks run on btormc and pass only once each trace replays in simulation.
-- `same_row_release` reaches an update looked up in its entry's release cycle in one job of its 11-job sweep, which covers 5 cycles on either side of the release at the test's fixed latencies. A latency change of more than 5 cycles in the update unit or the cache moves the case out of the sweep, and the test then fails. Its monitor infers the lookup cycle from port timing, because the lookup does not show at the ports.
-- `sum_random_a` on the reduced build does not catch the deliberate test bug p06, a merge that folds a bag's chunk sums in another order, which `sum_many_chunks` catches. Why the random test misses it was not looked into.
-- Four of the 14 deliberate test bugs (p04, p05, p07, p08) are caught first by assertions inside the design, so they do not show whether the output compare alone would catch them.
-- The mutant script tells a testbench's set-up failure (a file it cannot open, a bad input line) from a failed check by a fixed list of the present testbenches' messages, so a new set-up message counts as a kill until it is added to the list.
-- The update data testbench stops on an access through a null handle in `check_gline` when mutant m37 corrupts the slot of a G line. m37 is still killed, because `a_free_offered` fires first.
-- The mutant equivalence proofs have a budget of 600 s each and took 3 to 5 minutes of wall time on one thread on a loaded machine, so a much busier machine could end one without an answer, which fails the mutant stage.
-- Most row reads of the first four rounds of `cache_train_snoop_forward` miss at their first line, so the testbench counts a write for them only in the few cycles before the AR, and its count of writes during a lookup (84 on the training build, 24 on the reduced training build) comes almost all from its hot-row round.
-- Mutant m25 is killed only by `weight_read_error`, because no other test reaches the state where the index unit's check of its registered ready report fails.
-- `rtl/post/cur_post.sv` stays at 88.8% of its branches under `make coverage`, because the coverage simulator counts no hit on the early returns of the FP16 and BF16 conversions whose values the tests produce, which was not looked into further.
-- The layouts with the thinnest margins are the index unit (WC setup +10.8 ps, after its hold margin of 20 ps) and the row path's control (WC hold +4.6 ps), because each unit is timed alone with port budgets on every port.
-- One of three runs of the Murphi model took 393 s on a loaded machine, over the five minutes the model is sized for, because it explores 1,477,371 states and the other work slowed it.
-- One run of `.ci/run` on another machine failed after 796 s, where the coverage stage's compile of the default build stopped with an error whose own message was not in the kept output. Two local runs of the same tree passed, and a full disk is the likelier cause (a compile on a nearly full disk ends with the same lines), but memory exhaustion is not ruled out. CI now prints the compiler's error lines with the free disk and memory, and a run leaves far less in `build/`.
-- A flop left without its reset fails the random-state reset tests only from starts that set it, so the three CI starts of `random_init` miss such a flop about once in eight. The testbench's start of the reset synchronizer names the instance `u_rst_sync` and its register `sync_q` in both tops, and the coverage build warns of a second driver on that register.
-- The testbench injects SLVERR by address range for as long as the range is set, so the specification's cases of an error on another read's beat of a pending line, beside the owner's OKAY beat, are tested only in the cache unit testbench.
-- No cover point counts a reset while cache reads are in flight, although `cache_overlap_reset` makes one in every run.
-- slang cannot read `dv/coverage/cover_cache.sv`, because it does not resolve the bind's type parameters, so that file is checked by the coverage simulator alone.
