@@ -285,8 +285,8 @@ process that it started. These options of ``TEST_ARGS`` are the ones you will us
   make test TEST_ARGS="--no-unit --only fmt_rows --build reduced --jobs 1"
   make test TEST_ARGS="--outside-ci --only cache_overlap_reset_range"
 
-Each run prints a ``PASS`` or ``FAIL`` line a test with its figures, its time and, on a failure,
-the first error line and the log. A top-level run keeps its inputs and its simulator log in
+The runner prints one ``PASS`` or ``FAIL`` line for each test, with its figures and times and, on
+a failure, the first error line and the log. A top-level run keeps its inputs and its simulator log in
 ``build/dv/<test>.<build>/`` (``sim.log`` begins with the simulator command, so you can repeat
 the run by hand), and a unit test its log in ``build/dv/unit/``. The runner ends with a line
 ``N passed, N failed``. A test listed in ``dv/tests/known_issues.txt`` runs and reports its
