@@ -1067,7 +1067,8 @@ Gradient row G_b of bag b is D FP32 values at gradient base + b x gradient
 stride. The gradient g of one index position is G_b for sum, mul(w, G_b) for
 weighted sum and mul(G_b, fl(1 / n)) for mean, each element by element, with n
 as in the forward pass. The table row is FP32 or, with the table format bit
-set, BF16, and the row format field is ignored, the FP8 codes included. A BF16 row is
+set, BF16. The row format field is ignored apart from the descriptor check, so
+formats 5 and 6 are accepted and 7 is a descriptor error as for a forward job. A BF16 row is
 widened exactly, updated in FP32 and rounded back to nearest even.
 
 .. list-table::
