@@ -161,7 +161,7 @@ module tb_regs_train;
     logic [31:0] base_hi [PinWindows];
     logic [31:0] lines   [PinWindows];
     $display("cache registers: %0d lines a port, %0d ports", Cfg.cache_lines, Cfg.ports);
-    expect_read(RegVersion, 32'h0001_0001);
+    expect_read(RegVersion, 32'h0001_0002);
     expect_read(RegBuild2, 32'(Cfg.cache_lines));
     expect_read(RegCacheCtrl, 0);
 
