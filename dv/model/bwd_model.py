@@ -214,7 +214,7 @@ def descriptor_error(job, training=True):
     op = (ctl >> 29) & 3
     bad = dim == 0 or dim > 1024
     bad |= log2c < 4 or log2c > 12
-    bad |= row_fmt > 4 or out_fmt == 3 or op > 1
+    bad |= row_fmt == 7 or out_fmt == 3 or op > 1
     bad |= pool == m.POOL_WEIGHTED and not weights_en
     bad |= op == OP_BACKWARD and (not training or pool == m.POOL_MAX)
     bad |= op == OP_BACKWARD and opt == OPT_ADAGRAD and state_base % 4 != 0

@@ -11,7 +11,8 @@ QNAN32 = 0x7FC00000
 QNAN16 = 0x7E00
 QNANBF16 = 0x7FC0
 
-ROW_FP32, ROW_FP16, ROW_BF16, ROW_INT8, ROW_INT4 = range(5)
+ROW_FP32, ROW_FP16, ROW_BF16, ROW_INT8, ROW_INT4, ROW_E4M3, ROW_E5M2 = range(7)
+FP8_TYPES = {ROW_E4M3: ml_dtypes.float8_e4m3fn, ROW_E5M2: ml_dtypes.float8_e5m2}
 POOL_SUM, POOL_WEIGHTED, POOL_MEAN, POOL_MAX = range(4)
 OUT_FP32, OUT_BF16, OUT_FP16 = range(3)
 
@@ -204,12 +205,35 @@ def row_bytes(fmt, dim):
         return 2 * dim
     if fmt == ROW_INT8:
         return dim + 4
+    if fmt in FP8_TYPES:
+        return dim
     return (dim + 1) // 2 + 4
 
 
-def encode_row(fmt, values, rng):
-    """Bytes of one row from float values (quantized formats draw random codes)."""
+def fp8_special(fmt, code):
+    """NaN or infinity code of an FP8 format."""
+    if fmt == ROW_E4M3:
+        return code & 0x7F == 0x7F
+    return code & 0x7C == 0x7C
+
+
+def fp8_codes(fmt, dim, rng, every_code=False):
+    """Random FP8 codes, finite unless every_code is set."""
+    codes = rng.integers(0, 256, dim, dtype=np.uint8)
+    if every_code:
+        return codes
+    special = np.array([fp8_special(fmt, c) for c in codes], bool)
+    # Move NaN and infinity codes one exponent down, to finite codes of the same sign
+    step = 0x08 if fmt == ROW_E4M3 else 0x04
+    codes[special] -= step
+    return codes
+
+
+def encode_row(fmt, values, rng, every_code=False):
+    """Bytes of one row from float values (quantized and FP8 formats draw random codes)."""
     dim = len(values)
+    if fmt in FP8_TYPES:
+        return fp8_codes(fmt, dim, rng, every_code).tobytes()
     if fmt == ROW_FP32:
         return np.asarray(values, dtype=F32).tobytes()
     if fmt == ROW_FP16:
@@ -235,6 +259,8 @@ def decode_row(fmt, raw, dim):
         return canon(np.frombuffer(raw, dtype=np.float16, count=dim).astype(F32))
     if fmt == ROW_BF16:
         return canon(np.frombuffer(raw, dtype=ml_dtypes.bfloat16, count=dim).astype(F32))
+    if fmt in FP8_TYPES:
+        return canon(np.frombuffer(raw, dtype=FP8_TYPES[fmt], count=dim).astype(F32))
     if fmt == ROW_INT8:
         codes = np.frombuffer(raw, dtype=np.uint8, count=dim).astype(F32)
         tail = raw[dim:dim + 4]
@@ -463,7 +489,7 @@ class Job:
         if table_rows is not None:
             used |= set(table_rows)
         for i in sorted(used):
-            raw = encode_row(self.row_fmt, self.row_values(), self.rng)
+            raw = encode_row(self.row_fmt, self.row_values(), self.rng, self.values == "every_code")
             mem.write(self.table_base + i * self.stride, raw)
         fmt_o = "<Q" if self.offset64 else "<I"
         osz = 8 if self.offset64 else 4
@@ -493,7 +519,7 @@ class Job:
         isz = 8 if (ctl >> 17) & 1 else 4
         bad = dim == 0 or dim > 1024
         bad |= log2c < 4 or log2c > 12
-        bad |= row_fmt > 4
+        bad |= row_fmt == 7
         bad |= pool == POOL_WEIGHTED and not weights_en
         bad |= out_fmt == 3
         bad |= op != 0

@@ -266,7 +266,8 @@ def test_errors(rng):
     # Descriptor rules of backward jobs
     for kw, bad in [(dict(pool=m.POOL_MAX), True), (dict(optimizer=bm.OPT_ADAGRAD, state_base=0x1002), True),
                     (dict(optimizer=bm.OPT_SGD, state_base=0x1002), False), (dict(desc_row_fmt=3), False),
-                    (dict(desc_row_fmt=5), True)]:
+                    (dict(desc_row_fmt=5), False), (dict(desc_row_fmt=6), False),
+                    (dict(desc_row_fmt=7), True)]:
         job = bm.BackwardJob(rng, alloc, bags=[[1]], dim=8, rows=20, **kw)
         check(bm.descriptor_error(job) == bad, f"descriptor rule {kw}")
     check(bm.descriptor_error(bm.BackwardJob(rng, alloc, bags=[[1]], dim=8, rows=20), training=False),

@@ -225,12 +225,94 @@ def test_long_bag(rng):
         check(same, f"long bag {case}: status {scalar.status:x} and {arrays.status:x}")
 
 
+def fp8_value(fmt, code):
+    """Value of an FP8 code from its fields, as float32 bits, NaN canonical."""
+    bias, man_bits = (7, 3) if fmt == m.ROW_E4M3 else (15, 2)
+    sign = -1.0 if code & 0x80 else 1.0
+    exp = (code >> man_bits) & ((1 << (7 - man_bits)) - 1)
+    man = code & ((1 << man_bits) - 1)
+    if fmt == m.ROW_E4M3 and exp == 15 and man == 7:
+        return m.QNAN32
+    if fmt == m.ROW_E5M2 and exp == 31:
+        return m.QNAN32 if man else int(m.as_bits(np.float32(sign * np.inf)))
+    if exp == 0:
+        value = sign * man * 2.0 ** (1 - bias - man_bits)
+    else:
+        value = sign * (1 + man / 2 ** man_bits) * 2.0 ** (exp - bias)
+    return int(m.as_bits(np.float32(value)))
+
+
+def test_fp8(rng):
+    # Every code against its fields
+    for fmt in (m.ROW_E4M3, m.ROW_E5M2):
+        got = m.as_bits(m.decode_row(fmt, bytes(range(256)), 256))
+        for code in range(256):
+            check(int(got[code]) == fp8_value(fmt, code),
+                  f"format {fmt} code {code:02x}: {int(got[code]):08x} != {fp8_value(fmt, code):08x}")
+        check(m.row_bytes(fmt, 1023) == 1023, f"format {fmt} row size")
+
+    # Code table classes by value
+    table = [
+        (m.ROW_E4M3, 0x00, 0x00000000), (m.ROW_E4M3, 0x80, 0x80000000),
+        (m.ROW_E4M3, 0x01, 0x3B000000), (m.ROW_E4M3, 0x87, 0xBC600000),
+        (m.ROW_E4M3, 0x08, 0x3C800000), (m.ROW_E4M3, 0x78, 0x43800000),
+        (m.ROW_E4M3, 0x7E, 0x43E00000), (m.ROW_E4M3, 0xFE, 0xC3E00000),
+        (m.ROW_E4M3, 0x7F, m.QNAN32), (m.ROW_E4M3, 0xFF, m.QNAN32),
+        (m.ROW_E5M2, 0x00, 0x00000000), (m.ROW_E5M2, 0x80, 0x80000000),
+        (m.ROW_E5M2, 0x01, 0x37800000), (m.ROW_E5M2, 0x83, 0xB8400000),
+        (m.ROW_E5M2, 0x04, 0x38800000), (m.ROW_E5M2, 0x3C, 0x3F800000),
+        (m.ROW_E5M2, 0x7B, 0x47600000), (m.ROW_E5M2, 0xFB, 0xC7600000),
+        (m.ROW_E5M2, 0x7C, 0x7F800000), (m.ROW_E5M2, 0xFC, 0xFF800000),
+        (m.ROW_E5M2, 0x7D, m.QNAN32), (m.ROW_E5M2, 0x7E, m.QNAN32), (m.ROW_E5M2, 0xFF, m.QNAN32),
+    ]
+    for fmt, code, bits in table:
+        got = int(m.as_bits(m.decode_row(fmt, bytes([code]), 1))[0])
+        check(got == bits, f"format {fmt} code {code:02x}: {got:08x} != {bits:08x}")
+    check(float(m.decode_row(m.ROW_E4M3, b"\x7e", 1)[0]) == 448.0, "E4M3 largest finite 448")
+    check(float(m.decode_row(m.ROW_E5M2, b"\x7b", 1)[0]) == 57344.0, "E5M2 largest finite 57,344")
+    check(float(m.decode_row(m.ROW_E4M3, b"\x01", 1)[0]) == 2.0 ** -9, "E4M3 smallest subnormal")
+    check(float(m.decode_row(m.ROW_E5M2, b"\x01", 1)[0]) == 2.0 ** -16, "E5M2 smallest subnormal")
+
+    # Random rows stay finite unless every code is asked for
+    for fmt in (m.ROW_E4M3, m.ROW_E5M2):
+        raw = m.encode_row(fmt, np.zeros(4096, np.float32), rng)
+        check(len(raw) == 4096 and np.all(np.isfinite(m.decode_row(fmt, raw, 4096))),
+              f"format {fmt} finite codes")
+        raw = m.encode_row(fmt, np.zeros(4096, np.float32), rng, every_code=True)
+        check(len(set(raw)) == 256, f"format {fmt} every code drawn")
+
+    # Pooling of FP8 rows: max with NaN and infinities, sum to infinity, mean
+    alloc = m.Allocator()
+    mem = m.Memory()
+    job = m.Job(rng, alloc, bags=[[0, 1], [1, 2], [2, 3], [0, 3]], dim=1, rows=4,
+                row_fmt=m.ROW_E5M2, pool=m.POOL_MAX, table_skew=3)
+    for i, code in enumerate([0x7C, 0xFC, 0x7D, 0x7B]):
+        mem.write(job.table_base + i, bytes([code]))
+    got = [int(m.as_bits(v)[0]) for v, _ in m.evaluate(job, mem).bags]
+    check(got == [0x7F800000, m.QNAN32, m.QNAN32, 0x7F800000], f"E5M2 max {list(map(hex, got))}")
+    job = m.Job(rng, alloc, bags=[[0, 1], [0, 0], [1, 1, 1]], dim=1, rows=2, row_fmt=m.ROW_E4M3,
+                pool=m.POOL_MEAN)
+    mem.write(job.table_base, bytes([0x7E, 0xFE]))
+    got = [float(v[0]) for v, _ in m.evaluate(job, mem).bags]
+    check(got == [0.0, 448.0, -448.0], f"E4M3 mean {got}")
+    job = m.Job(rng, alloc, bags=[[0, 1]], dim=1, rows=2, row_fmt=m.ROW_E5M2)
+    mem.write(job.table_base, bytes([0x7C, 0xFC]))
+    check(int(m.as_bits(m.evaluate(job, mem).bags[0][0])[0]) == m.QNAN32, "E5M2 inf + -inf")
+
+    # Code 7 is a descriptor error, 5 and 6 are not
+    for fmt, bad in [(m.ROW_E4M3, False), (m.ROW_E5M2, False), (7, True)]:
+        job = m.Job(rng, alloc, bags=[[0]], dim=4, rows=2, row_fmt=fmt)
+        check(job.descriptor_error() == bad, f"row format {fmt} descriptor rule")
+        check((job.control_word() >> 12) & 7 == fmt, f"row format {fmt} control word")
+
+
 def main():
     rng = np.random.default_rng(7)
     for name, fn in [("summation order", lambda: test_order(rng)), ("error bound", lambda: test_bound(rng)),
                      ("max", test_max), ("output rounding", lambda: test_output(rng)),
                      ("dequantization", lambda: test_dequant(rng)), ("layout", lambda: test_layout(rng)),
-                     ("errors", lambda: test_errors(rng)), ("long bag", lambda: test_long_bag(rng))]:
+                     ("errors", lambda: test_errors(rng)), ("long bag", lambda: test_long_bag(rng)),
+                     ("FP8 rows", lambda: test_fp8(rng))]:
         before = failures
         fn()
         print(f"{'PASS' if failures == before else 'FAIL'} model {name}")
