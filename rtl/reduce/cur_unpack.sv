@@ -113,7 +113,9 @@ module cur_unpack #(
   assign head_dim = job_table_i[JobIdxW'(head.job)].desc.dim;
   assign head_fmt = job_table_i[JobIdxW'(head.job)].desc.row_fmt;
   assign head_pool = pool_e'(job_table_i[JobIdxW'(head.job)].desc.pool);
-  assign head_fp = (head.kind == RdRow) && (head_fmt inside {RowFp32, RowFp16, RowBf16});
+  // An FP8 row is taken like an FP row: in order from its first beat, with no scale and bias
+  assign head_fp = (head.kind == RdRow) &&
+      (head_fmt inside {RowFp32, RowFp16, RowBf16, RowE4m3, RowE5m2});
   assign head_row_bytes = RowBytesW'(row_bytes(head_fmt, head_dim));
 
   // Find the trailing scale and bias of an INT8 or INT4 row
@@ -181,7 +183,7 @@ module cur_unpack #(
     unique case (head_fmt)
       RowFp32: head_line_bytes = CountW'(WideLineBytes);
       RowFp16, RowBf16: head_line_bytes = CountW'(NarrowLineBytes);
-      RowInt8: head_line_bytes = CountW'(IntLineBytes);
+      RowInt8, RowE4m3, RowE5m2: head_line_bytes = CountW'(IntLineBytes);
       default: head_line_bytes = CountW'(NibbleLineBytes);
     endcase
   end
@@ -211,7 +213,7 @@ module cur_unpack #(
     unique case (fmt_q)
       RowFp32: shifted = buffer_q >> (WideLineBytes * 8);
       RowFp16, RowBf16: shifted = buffer_q >> (NarrowLineBytes * 8);
-      RowInt8: shifted = buffer_q >> (IntLineBytes * 8);
+      RowInt8, RowE4m3, RowE5m2: shifted = buffer_q >> (IntLineBytes * 8);
       default: shifted = buffer_q >> (NibbleLineBytes * 8);
     endcase
   end
@@ -408,6 +410,30 @@ module cur_unpack #(
     return {1'b0, 8'(lead) + 8'd127, fraction, 16'd0};
   endfunction
 
+  // Widen an FP8 E4M3 code exactly: bias 7, no infinity, NaN only at S.1111.111
+  // A subnormal M x 2^-9 is normalized by the place of the leading one of its 3-bit M.
+  function automatic logic [FpW-1:0] widen_e4m3(logic [7:0] code);
+    if (code[6:0] == 7'h7F) return Fp32QNaN;
+    if (code[6:3] == 4'd0) begin
+      if (code[2]) return {code[7], 8'd120, code[1:0], 21'd0};
+      if (code[1]) return {code[7], 8'd119, code[0], 22'd0};
+      if (code[0]) return {code[7], 8'd118, 23'd0};
+      return {code[7], 31'd0};
+    end
+    return {code[7], 8'(code[6:3]) + 8'd120, code[2:0], 20'd0};
+  endfunction
+
+  // Widen an FP8 E5M2 code exactly: bias 15, infinity at S.11111.00, NaN at the other M
+  function automatic logic [FpW-1:0] widen_e5m2(logic [7:0] code);
+    if (code[6:2] == 5'h1F) return (code[1:0] == 2'd0) ? {code[7], 8'hFF, 23'd0} : Fp32QNaN;
+    if (code[6:2] == 5'd0) begin
+      if (code[1]) return {code[7], 8'd112, code[0], 22'd0};
+      if (code[0]) return {code[7], 8'd111, 23'd0};
+      return {code[7], 31'd0};
+    end
+    return {code[7], 8'(code[6:2]) + 8'd112, code[1:0], 21'd0};
+  endfunction
+
   logic  [LineBits-1:0] widened;
   logic  [LineBits-1:0] factor;
   logic  [     FpW-1:0] pair_scale;
@@ -429,6 +455,8 @@ module cur_unpack #(
         RowFp16: value = widen_half(half);
         RowBf16: value = {half, 16'd0};
         RowInt8: value = code_to_single(buffer_q[lane*8+:8]);
+        RowE4m3: value = widen_e4m3(buffer_q[lane*8+:8]);
+        RowE5m2: value = widen_e5m2(buffer_q[lane*8+:8]);
         default: value = code_to_single({4'd0, buffer_q[lane*4+:4]});
       endcase
       in_row = data_row && (((DimW'(line_index_q) << LanesW) + DimW'(lane)) < dim_q);
@@ -631,10 +659,36 @@ module cur_unpack #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       line_bytes_q == ((fmt_q == RowFp32) ? CountW'(WideLineBytes) :
       (fmt_q inside {RowFp16, RowBf16}) ? CountW'(NarrowLineBytes) :
-      (fmt_q == RowInt8) ? CountW'(IntLineBytes) : CountW'(NibbleLineBytes)));
+      (fmt_q inside {RowInt8, RowE4m3, RowE5m2}) ? CountW'(IntLineBytes) :
+      CountW'(NibbleLineBytes)));
 
   a_buffer_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountW'(Cap));
+
+  // An FP8 row carries no scale and bias: its first beat is taken as data, and its lines take the
+  // short path through the weight multiplier
+  logic head_fp8;
+  logic fp8_q;
+
+  assign head_fp8 = fmt_fp8(head_fmt);
+  assign fp8_q = fmt_fp8(fmt_q);
+
+  a_fp8_no_scale :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept_first && head.kind == RdRow && head_fp8 |->
+      head_fp && !head_qrow && head_first_bytes == head_row_bytes);
+
+  a_fp8_short_path :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_active_q && fp8_q |-> !quant_q && !qrow_q && !tail_left_q && !tail_append_q);
+
+  // A widened FP8 NaN is already canonical, before the multiplier makes every NaN so
+  for (genvar lane = 0; lane < L; lane++) begin : g_fp8_canonical
+    a_fp8_widened_canonical :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        emit && fp8_q && (widened[lane*32+23+:8] == 8'hFF) && (widened[lane*32+:23] != '0)
+        |-> widened[lane*32+:32] == Fp32QNaN);
+  end
 
   a_row_bytes_arrive :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Write FP32 add, maximum and multiply vectors for the reducer testbench."""
+"""Write FP32 add, maximum and multiply vectors for the reducer testbench, and the FP8 widening
+and weighting table for the unpack testbench."""
 
 import argparse
 import random
@@ -108,14 +109,81 @@ def pairs(rng, count):
         yield a, b
 
 
+# FP8 row formats by their row format code, with the class table of the interface specification:
+# largest finite code, smallest subnormal, infinity code (or None) and the NaN codes
+FP8_FORMATS = {
+    5: dict(name="float8_e4m3fn", largest=(0x7E, 448.0), smallest=(0x01, 2.0 ** -9), inf=None,
+            nans={0x7F, 0xFF}),
+    6: dict(name="float8_e5m2", largest=(0x7B, 57344.0), smallest=(0x01, 2.0 ** -16), inf=0x7C,
+            nans={0x7D, 0x7E, 0x7F, 0xFD, 0xFE, 0xFF}),
+}
+
+# Weights of the weighted rows: one, signed zeros, infinities, NaNs, subnormals and weights that
+# round, underflow or overflow the product
+FP8_WEIGHTS = [
+    0x3F800000, 0xBF800000, 0x00000000, 0x80000000, 0x7F800000, 0xFF800000,
+    0x7FC00000, 0xFF800001, 0x00000001, 0x807FFFFF, 0x03800000, 0x83A5A5A5, 0x3FC00001,
+    0xBEAAAAAB, 0x7B000000, 0x40490FDB,
+]
+
+
+def fp8_table(fmt):
+    """Binary32 values of the 256 codes of one FP8 format, from ml-dtypes, NaNs canonical."""
+    import ml_dtypes
+    import numpy as np
+
+    spec = FP8_FORMATS[fmt]
+    codes = np.arange(256, dtype=np.uint8)
+    values = codes.view(getattr(ml_dtypes, spec["name"])).astype(np.float32)
+    bits = [int(b) for b in values.view(np.uint32)]
+    # Check the library against the specification's class table before trusting it
+    nans = {c for c in range(256) if is_nan(bits[c])}
+    infs = {c for c in range(256) if bits[c] & 0x7FFFFFFF == 0x7F800000}
+    problems = []
+    if nans != spec["nans"]:
+        problems.append(f"NaN codes {sorted(nans)}")
+    if infs != ({spec["inf"], spec["inf"] | 0x80} if spec["inf"] is not None else set()):
+        problems.append(f"infinity codes {sorted(infs)}")
+    for code, value in (spec["largest"], spec["smallest"]):
+        for sign in (0, 0x80):
+            if float(values[code | sign]) != (-value if sign else value):
+                problems.append(f"code {code | sign:#04x} is {values[code | sign]}")
+    finite = [abs(float(values[c])) for c in range(256) if c not in nans and c not in infs]
+    if max(finite) != spec["largest"][1] or bits[0] != 0 or bits[0x80] != 0x80000000:
+        problems.append("largest finite value or zeros")
+    if problems:
+        raise SystemExit(f"gen_vectors: {spec['name']} disagrees with the specification: {problems}")
+    return [canon(b) for b in bits]
+
+
+def write_fp8(path):
+    """Widened values of every code, and their products with each weight, one a line."""
+    lines = 0
+    with open(Path(path), "w", encoding="ascii") as out:
+        for index, weight in enumerate(FP8_WEIGHTS):
+            out.write(f"w {index:x} {weight:08x}\n")
+        for fmt in FP8_FORMATS:
+            table = fp8_table(fmt)
+            for code, value in enumerate(table):
+                out.write(f"t {fmt:x} {code:02x} {value:08x}\n")
+                lines += 1
+                for index, weight in enumerate(FP8_WEIGHTS):
+                    out.write(f"p {fmt:x} {index:x} {code:02x} {ref_mul(value, weight):08x}\n")
+                    lines += 1
+    print(f"gen_vectors: wrote {lines} FP8 values to {path}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True, help="vector file to write")
     parser.add_argument("--seeds", default="1,2,3", help="comma-separated seeds")
     parser.add_argument("--count", type=int, default=8000, help="random pairs per seed and operation")
+    parser.add_argument("--fp8-out", help="FP8 widening and weighting table to write")
     args = parser.parse_args()
 
     sf.set_rounding_mode(sf.RoundingMode.NEAR_EVEN)
+    if args.fp8_out:
+        write_fp8(args.fp8_out)
     lines = 0
     with open(Path(args.out), "w", encoding="ascii") as out:
         for seed in (int(s) for s in args.seeds.split(",")):

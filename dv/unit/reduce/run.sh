@@ -20,16 +20,17 @@ LIMIT=${CUR_WALL_LIMIT:-1800}
 mkdir -p "$CACHE"
 
 # Python environment for the vector generator
-if ! "$PY" -c "import softfloatpy, numpy" >/dev/null 2>&1; then
-  echo "reduce: installing softfloatpy and numpy into build/venv"
-  if ! { python3 -m venv build/venv && "$PY" -m pip install --quiet softfloatpy numpy; }; then
+if ! "$PY" -c "import softfloatpy, numpy, ml_dtypes" >/dev/null 2>&1; then
+  echo "reduce: installing softfloatpy, numpy and ml-dtypes into build/venv"
+  if ! { python3 -m venv build/venv && "$PY" -m pip install --quiet softfloatpy numpy ml-dtypes; }; then
     echo "FAIL: Python environment could not be installed"
     exit 1
   fi
 fi
 
-echo "reduce: generating FP32 vectors"
-if ! "$PY" dv/unit/reduce/gen_vectors.py --out "$OUT/fp_vectors.txt" --seeds 1,2,3; then
+echo "reduce: generating FP32 vectors and the FP8 table"
+if ! "$PY" dv/unit/reduce/gen_vectors.py --out "$OUT/fp_vectors.txt" --seeds 1,2,3 \
+  --fp8-out "$OUT/fp8_vectors.txt"; then
   echo "FAIL: vector generation"
   exit 1
 fi
@@ -41,13 +42,13 @@ run() {
   cmd=${SIM//\{files\}/$list}
   cmd=${cmd//\{top\}/$top}
   cmd=${cmd//\{defines\}/-G Lanes=$lanes}
-  cmd=${cmd//\{plusargs\}/+vectors=$OUT/fp_vectors.txt +seed=$seed}
+  cmd=${cmd//\{plusargs\}/+vectors=$OUT/fp_vectors.txt +fp8=$OUT/fp8_vectors.txt +seed=$seed}
   cmd=${cmd//\{seed\}/$seed}
   cmd=${cmd//\{cache\}/$CACHE}
   cmd=${cmd//\{workdir\}/$OUT}
   echo "reduce: $top, $lanes lanes, seed $seed"
   if timeout "$LIMIT" $cmd >"$log" 2>&1 && grep -q ": PASS$" "$log"; then
-    grep -E "^(fp|steady|full rate|interlock|max|mixed|reset|after|rate)" "$log" | sed 's/^/  /'
+    grep -E "^(fp|steady|full rate|interlock|max|mixed|int|reset|after|rate)" "$log" | sed 's/^/  /'
   else
     grep -vE "^ +Time:" "$log" | tail -20
     echo "reduce: $top, $lanes lanes, seed $seed failed"

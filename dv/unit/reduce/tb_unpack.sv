@@ -89,9 +89,16 @@ module tb_unpack;
   int              errors;
   int              total_errors;
   bit              accepted_flag;
+  int              rows_added;
 
   function automatic int element_bytes(int format);
-    return (format == RowFp32) ? 4 : 2;
+    if (format == RowFp32) return 4;
+    if (format == RowE4m3 || format == RowE5m2) return 1;
+    return 2;
+  endfunction
+
+  function automatic bit is_fp8(int format);
+    return format == RowE4m3 || format == RowE5m2;
   endfunction
 
   function automatic bit is_int(int format);
@@ -104,6 +111,77 @@ module tb_unpack;
     if (format == RowInt4) return (dim + 1) / 2;
     return dim * element_bytes(format);
   endfunction
+
+  // FP8 values from the vector generator (ml-dtypes and softfloat), which knows nothing of the RTL:
+  // the binary32 value of every code of each format, and its product with each listed weight
+  localparam int unsigned Fp8Formats = 2;
+  localparam int unsigned Fp8MaxWeights = 16;
+
+  typedef logic [31:0] fp8_values_t[256];
+  typedef bit fp8_seen_t[256];
+
+  fp8_values_t fp8_value[Fp8Formats];
+  fp8_values_t fp8_product[Fp8Formats][Fp8MaxWeights];
+  logic [31:0] fp8_weight[$];
+  bit fp8_loaded;
+
+  // Codes expected at the output, in sum rows and in rows of each listed weight, and the row
+  // offsets that carried them
+  fp8_seen_t fp8_sum_seen[Fp8Formats];
+  fp8_seen_t fp8_weight_seen[Fp8Formats][Fp8MaxWeights];
+  bit [63:0] fp8_offset_seen[Fp8Formats];
+
+  task automatic load_fp8(input string path);
+    int fd;
+    int count;
+    string kind;
+    int format;
+    int index;
+    int code;
+    logic [31:0] value;
+    fp8_seen_t have_value[Fp8Formats];
+    fp8_seen_t have_product[Fp8Formats][Fp8MaxWeights];
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $error("fp8: cannot open %s", path);
+      errors++;
+      return;
+    end
+    forever begin
+      count = $fscanf(fd, "%s", kind);
+      if (count != 1) break;
+      if (kind == "w") begin
+        void'($fscanf(fd, "%h %h", index, value));
+        if (index != fp8_weight.size() || index >= Fp8MaxWeights) begin
+          $error("fp8: weight %0d out of order", index);
+          errors++;
+        end else begin
+          fp8_weight.push_back(value);
+        end
+      end else if (kind == "t") begin
+        void'($fscanf(fd, "%h %h %h", format, code, value));
+        fp8_value[format-RowE4m3][code]  = value;
+        have_value[format-RowE4m3][code] = 1'b1;
+      end else if (kind == "p") begin
+        void'($fscanf(fd, "%h %h %h %h", format, index, code, value));
+        fp8_product[format-RowE4m3][index][code]  = value;
+        have_product[format-RowE4m3][index][code] = 1'b1;
+      end else begin
+        $error("fp8: unknown line kind %s", kind);
+        errors++;
+        break;
+      end
+    end
+    $fclose(fd);
+    for (int f = 0; f < Fp8Formats; f++) begin
+      for (int c = 0; c < 256; c++) begin
+        if (!have_value[f][c]) errors++;
+        for (int w = 0; w < fp8_weight.size(); w++) if (!have_product[f][w][c]) errors++;
+      end
+    end
+    fp8_loaded = (errors == 0) && (fp8_weight.size() != 0);
+    $display("fp8 table: %0d weights from %s, %0d errors", fp8_weight.size(), path, errors);
+  endtask
 
   // Scale or bias: mostly moderate values, sometimes NaN, infinity, subnormal or zero
   function automatic logic [15:0] random_half();
@@ -128,7 +206,10 @@ module tb_unpack;
   endfunction
 
   // Make one row entry: its beats and its expected lines
-  task automatic add_row(input int job, input int index);
+  // An FP8 sweep row is a real row at the given offset with the codes code_start, code_start + 1
+  // and so on, under the listed weight of weight_index in a weighted job.
+  task automatic add_row(input int job, input int index, input int offset_pick = -1,
+                         input int code_start = -1, input int weight_index = -1);
     rd_kind_e kind;
     int dim;
     int format;
@@ -148,8 +229,9 @@ module tb_unpack;
     line_item_t out;
     dim = dims[job];
     format = formats[job];
+    rows_added++;
     kind = RdRow;
-    if ($urandom_range(0, 99) < odd_percent) begin
+    if (offset_pick < 0 && $urandom_range(0, 99) < odd_percent) begin
       unique case ($urandom_range(
           0, 2
       ))
@@ -165,12 +247,13 @@ module tb_unpack;
       1: weight = CanonNaN | 32'($urandom_range(0, 1));
       default: weight = {1'($urandom), 8'($urandom_range(110, 140)), 23'($urandom)};
     endcase
+    if (weight_index >= 0) weight = fp8_weight[weight_index];
     status = (kind == RdErr) ? StatusOutOfRange : StatusOk;
     error_beat = -1;
 
     if (kind == RdRow) begin
       row_size = data_bytes(format, dim) + (is_int(format) ? 4 : 0);
-      offset = (offset_mode == 0) ? 0 : $urandom_range(0, 63);
+      offset = (offset_pick >= 0) ? offset_pick : (offset_mode == 0) ? 0 : $urandom_range(0, 63);
       beat_count = (offset + row_size + BeatBytes - 1) / BeatBytes;
       bytes = new[beat_count * BeatBytes];
       foreach (bytes[i]) bytes[i] = 8'($urandom);
@@ -190,6 +273,24 @@ module tb_unpack;
             int'(bytes[offset+e/2] >> (4 * (e % 2))) % 16;
           elements[e] = dequantize(code, scale, bias);
           if (weighted[job]) elements[e] = model_mul(elements[e], weight);
+        end
+      end else if (is_fp8(format)) begin
+        // Each code's value and weighted product come from the generator's table
+        int f;
+        f = format - RowE4m3;
+        fp8_offset_seen[f][offset] = 1'b1;
+        for (int e = 0; e < dim; e++) begin
+          logic [7:0] code;
+          if (code_start >= 0) bytes[offset+e] = 8'(code_start + e);
+          code = bytes[offset+e];
+          elements[e] = fp8_value[f][code];
+          if (!weighted[job]) fp8_sum_seen[f][code] = 1'b1;
+          else if (weight_index >= 0) begin
+            elements[e] = fp8_product[f][weight_index][code];
+            fp8_weight_seen[f][weight_index][code] = 1'b1;
+          end else begin
+            elements[e] = model_mul(elements[e], weight);
+          end
         end
       end else begin
         for (int e = 0; e < dim; e++) begin
@@ -213,7 +314,7 @@ module tb_unpack;
           if (weighted[job]) elements[e] = model_mul(elements[e], weight);
         end
       end
-      if ($urandom_range(0, 9) == 0) begin
+      if (offset_pick < 0 && $urandom_range(0, 9) == 0) begin
         error_beat = $urandom_range(0, beat_count - 1);
       end
 
@@ -363,20 +464,23 @@ module tb_unpack;
   end
 
   // Run one configuration to completion, or reset it in mid-traffic after some lines
-  task automatic run_case(input string name, input int rows, input int reset_after = 0);
+  task automatic run_case(input string name, input int rows, input int reset_after = 0,
+                          input int sweep_format = 0);
     int lines_total;
     rst_n = 1'b0;
     beat_valid = 1'b0;
     accepted_flag = 1'b0;
     beats.delete();
     expected.delete();
+    rows_added = 0;
     for (int j = 0; j < Jobs; j++) begin
       job_table[j] = '0;
       job_table[j].desc.dim = DimW'(dims[j]);
       job_table[j].desc.row_fmt = 3'(formats[j]);
       job_table[j].desc.pool = weighted[j] ? PoolWeighted : PoolSum;
     end
-    for (int i = 0; i < rows; i++) add_row($urandom_range(0, Jobs - 1), i);
+    if (sweep_format != 0) add_sweep(rows);
+    else for (int i = 0; i < rows; i++) add_row($urandom_range(0, Jobs - 1), i);
     lines_total = expected.size();
     cycles = 0;
     idle_cycles = 0;
@@ -394,10 +498,54 @@ module tb_unpack;
     end
     wait (expected.size() == 0 && beats.size() == 0);
     repeat (4) @(posedge clk);
-    $display("%s: %0d rows, %0d lines in %0d cycles, %0d errors", name, rows, lines_seen, cycles,
-             errors);
+    $display("%s: %0d rows, %0d lines in %0d cycles, %0d errors", name, rows_added, lines_seen,
+             cycles, errors);
     if (lines_seen != lines_total) errors++;
     total_errors += errors;
+  endtask
+
+  // FP8 sweep: job 0 sums rows of all 256 codes at a list of offsets, job 1 weights rows of all
+  // 256 codes by each listed weight, and random rows of jobs 2 and 3 (odd kinds among them) fall
+  // between them
+  localparam int SweepOffsets[14] = '{0, 1, 2, 3, 5, 7, 15, 31, 32, 33, 47, 61, 62, 63};
+
+  task automatic add_sweep(input int extra);
+    int index;
+    int plan  [$];
+    foreach (SweepOffsets[k]) plan.push_back(k);
+    for (int w = 0; w < fp8_weight.size(); w++) plan.push_back(100 + w);
+    for (int k = 0; k < extra; k++) plan.push_back(-1);
+    plan.shuffle();
+    index = 0;
+    foreach (plan[k]) begin
+      if (plan[k] < 0) begin
+        add_row(2 + $urandom_range(0, 1), index);
+      end else if (plan[k] < 100) begin
+        add_row(0, index, SweepOffsets[plan[k]], $urandom_range(0, 255));
+      end else begin
+        add_row(1, index, (7 * (plan[k] - 100) + 1) % 64, $urandom_range(0, 255), plan[k] - 100);
+      end
+      index++;
+    end
+  endtask
+
+  // Every code of the format went through the unit in sum rows, in rows of each listed weight and
+  // at odd offsets
+  task automatic check_sweep(input int format);
+    int f;
+    int missing;
+    int odd;
+    f = format - RowE4m3;
+    missing = 0;
+    odd = 0;
+    for (int c = 0; c < 256; c++) begin
+      if (!fp8_sum_seen[f][c]) missing++;
+      for (int w = 0; w < fp8_weight.size(); w++) if (!fp8_weight_seen[f][w][c]) missing++;
+    end
+    for (int o = 1; o < 64; o += 2) odd += fp8_offset_seen[f][o];
+    $display("fp8 sweep %s: %0d codes x (sum and %0d weights) unchecked, %0d odd offsets",
+             (format == RowE4m3) ? "E4M3" : "E5M2", missing, fp8_weight.size(), odd);
+    if (missing != 0 || odd < 8) total_errors++;
   endtask
 
   task automatic set_jobs(input int dim0, input int dim1, input int dim2, input int dim3,
@@ -415,6 +563,7 @@ module tb_unpack;
 
   initial begin
     int seed;
+    string fp8_path;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     total_errors = 0;
@@ -498,6 +647,66 @@ module tb_unpack;
     backpressure_percent = 25;
     run_case("reset in traffic", 80, 300);
     run_case("after reset", 60);
+
+    // FP8 rows: every code of each format, summed and weighted by each listed weight, at several
+    // offsets and over rows that cross beats, with other FP8 rows between them
+    if (!$value$plusargs("fp8=%s", fp8_path)) fp8_path = "";
+    errors = 0;
+    if (fp8_path == "") begin
+      $error("fp8: no +fp8 table given");
+      total_errors++;
+    end else begin
+      load_fp8(fp8_path);
+      total_errors += errors;
+    end
+    if (fp8_loaded) begin
+      offset_mode = 1;
+      gap_percent = 15;
+      backpressure_percent = 25;
+      odd_percent = 10;
+      set_jobs(256, 256, 65, 130, RowE4m3, RowE4m3, RowE4m3, RowE5m2);
+      weighted[0] = 1'b0;
+      weighted[1] = 1'b1;
+      weighted[2] = 1'b1;
+      weighted[3] = 1'b0;
+      run_case("fp8 E4M3 sweep", 40, 0, RowE4m3);
+      check_sweep(RowE4m3);
+      set_jobs(256, 256, 1023, 3, RowE5m2, RowE5m2, RowE5m2, RowE4m3);
+      weighted[2] = 1'b0;
+      weighted[3] = 1'b1;
+      run_case("fp8 E5M2 sweep", 40, 0, RowE5m2);
+      check_sweep(RowE5m2);
+
+      // FP8 rows between dequantized and FP rows, random codes and weights
+      set_jobs(64, 121, 1, 1024, RowE4m3, RowInt8, RowE5m2, RowInt4);
+      weighted[0] = 1'b1;
+      weighted[1] = 1'b0;
+      weighted[2] = 1'b1;
+      weighted[3] = 1'b1;
+      run_case("fp8 and int mixed", 150);
+      set_jobs(17, 63, 200, 1000, RowE5m2, RowFp16, RowE4m3, RowFp32);
+      weighted[0] = 1'b0;
+      weighted[1] = 1'b1;
+      weighted[2] = 1'b1;
+      weighted[3] = 1'b0;
+      run_case("fp8 and FP mixed", 120);
+
+      // FP8 rows at the input rate: a line a cycle, with no cycle for a scale and bias beat
+      set_jobs(64, 64, 64, 64, RowE4m3, RowE5m2, RowE4m3, RowE5m2);
+      weighted[0] = 1'b1;
+      weighted[1] = 1'b0;
+      weighted[2] = 1'b0;
+      weighted[3] = 1'b1;
+      gap_percent = 0;
+      backpressure_percent = 0;
+      odd_percent = 0;
+      offset_mode = 0;
+      run_case("rate FP8 D=64", 200);
+      if (cycles > 200 * ((64 + L - 1) / L) + 30) begin
+        $error("rate FP8: %0d cycles, expected a line a cycle", cycles);
+        total_errors++;
+      end
+    end
 
     if (total_errors == 0) begin
       $display("tb_unpack: PASS");
