@@ -216,8 +216,8 @@ def format_seven(s):
 
 
 def train(s):
-    """Forward FP8 jobs that write pooled rows across pages, and backward jobs that carry the FP8
-    codes in their ignored row format field."""
+    """Forward FP8 jobs that write pooled rows across pages, backward jobs that carry the FP8 codes
+    in their ignored row format field, and row format 7 on both kinds of job."""
     busy_memory(s)
     rows = 200
     jobs = []
@@ -232,14 +232,21 @@ def train(s):
             job.out_base = s.alloc.alloc(span + 2 * PAGE, PAGE, PAGE - 3)
             jobs.append(job)
     table = bs.Table(s, rows=40, dim=33, stride=33 * 4 + 1, skew=5)
-    for k, row_fmt in enumerate((m.ROW_E4M3, m.ROW_E5M2)):
+    for k, row_fmt in enumerate((m.ROW_E4M3, m.ROW_E5M2, 7)):
         jobs.append(bs.Job(s, random_bags(s.rng, 6, 1, 8, 40), 0, table=table,
-                           optimizer=[bm.OPT_SGD, bm.OPT_ADAGRAD][k], pool=m.POOL_SUM, log2_chunk=4,
+                           optimizer=[bm.OPT_SGD, bm.OPT_ADAGRAD][k % 2], pool=m.POOL_SUM, log2_chunk=4,
                            desc_row_fmt=row_fmt))
+
+    # Row format 7 fails a forward and a backward job alike
+    jobs.append(s.job(bags=random_bags(s.rng, 3, 1, 5, rows), dim=8, rows=rows, row_fmt=7, log2_chunk=4))
+    jobs.append(s.job(bags=random_bags(s.rng, 3, 1, 5, rows), dim=8, rows=rows, row_fmt=m.ROW_E5M2,
+                      log2_chunk=4))
     s.check_ids()
     s.setup_ring(0, desc_size=len(jobs) + 1, cpl_size=len(jobs) + 1)
     results = s.submit(0, jobs)
-    assert all(r.status == m.ST_OK for r in results), "a job of the FP8 training run does not complete"
+    statuses = [r.status for r in results]
+    expect = [m.ST_OK] * 6 + [m.ST_DESC, m.ST_DESC, m.ST_OK]
+    assert statuses == expect, f"model statuses {statuses}, expected {expect}"
     s.expect_records(0, len(jobs))
     s.max_cycles = 1000000
 
@@ -260,5 +267,5 @@ TESTS = [
     dict(name="fp8_format_seven", builds=["default"], seed=807, build=format_seven,
          doc="row format 7 as a descriptor error between FP8 jobs"),
     dict(name="fp8_train", builds=["train"], seed=808, build=train,
-         doc="FP8 forward jobs writing pooled rows, backward jobs with an FP8 row format field"),
+         doc="FP8 forward jobs writing pooled rows, backward jobs with FP8 row format codes, code 7"),
 ]
