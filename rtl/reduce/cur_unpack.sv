@@ -113,7 +113,7 @@ module cur_unpack #(
   assign head_dim = job_table_i[JobIdxW'(head.job)].desc.dim;
   assign head_fmt = job_table_i[JobIdxW'(head.job)].desc.row_fmt;
   assign head_pool = pool_e'(job_table_i[JobIdxW'(head.job)].desc.pool);
-  // An FP8 row is taken like an FP row: in order from its first beat, with no scale and bias
+  // Take an FP8 row from its first beat, since it has no scale and bias
   assign head_fp = (head.kind == RdRow) &&
       (head_fmt inside {RowFp32, RowFp16, RowBf16, RowE4m3, RowE5m2});
   assign head_row_bytes = RowBytesW'(row_bytes(head_fmt, head_dim));
@@ -410,8 +410,8 @@ module cur_unpack #(
     return {1'b0, 8'(lead) + 8'd127, fraction, 16'd0};
   endfunction
 
-  // Widen an FP8 E4M3 code exactly: bias 7, no infinity, NaN only at S.1111.111
-  // A subnormal M x 2^-9 is normalized by the place of the leading one of its 3-bit M.
+  // Widen an E4M3 code
+  // E4M3 has no infinity, so S.1111.000 to S.1111.110 are finite and only S.1111.111 is NaN.
   function automatic logic [FpW-1:0] widen_e4m3(logic [7:0] code);
     if (code[6:0] == 7'h7F) return Fp32QNaN;
     if (code[6:3] == 4'd0) begin
@@ -423,7 +423,7 @@ module cur_unpack #(
     return {code[7], 8'(code[6:3]) + 8'd120, code[2:0], 20'd0};
   endfunction
 
-  // Widen an FP8 E5M2 code exactly: bias 15, infinity at S.11111.00, NaN at the other M
+  // Widen an E5M2 code
   function automatic logic [FpW-1:0] widen_e5m2(logic [7:0] code);
     if (code[6:2] == 5'h1F) return (code[1:0] == 2'd0) ? {code[7], 8'hFF, 23'd0} : Fp32QNaN;
     if (code[6:2] == 5'd0) begin
@@ -665,8 +665,7 @@ module cur_unpack #(
   a_buffer_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountW'(Cap));
 
-  // An FP8 row carries no scale and bias: its first beat is taken as data, and its lines take the
-  // short path through the weight multiplier
+  // Check that an FP8 row has no scale and bias beat and takes the short path
   logic head_fp8;
   logic fp8_q;
 
@@ -682,7 +681,7 @@ module cur_unpack #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       row_active_q && fp8_q |-> !quant_q && !qrow_q && !tail_left_q && !tail_append_q);
 
-  // A widened FP8 NaN is already canonical, before the multiplier makes every NaN so
+  // Check that FP8 widening gives only the canonical NaN
   for (genvar lane = 0; lane < L; lane++) begin : g_fp8_canonical
     a_fp8_widened_canonical :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

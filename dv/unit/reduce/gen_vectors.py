@@ -109,8 +109,8 @@ def pairs(rng, count):
         yield a, b
 
 
-# FP8 row formats by their row format code, with the class table of the interface specification:
-# largest finite code, smallest subnormal, infinity code (or None) and the NaN codes
+# FP8 row formats by row format code, with the largest finite and smallest subnormal codes and
+# values, the infinity code and the NaN codes of the interface specification's class table
 FP8_FORMATS = {
     5: dict(name="float8_e4m3fn", largest=(0x7E, 448.0), smallest=(0x01, 2.0 ** -9), inf=None,
             nans={0x7F, 0xFF}),
@@ -118,8 +118,8 @@ FP8_FORMATS = {
             nans={0x7D, 0x7E, 0x7F, 0xFD, 0xFE, 0xFF}),
 }
 
-# Weights of the weighted rows: one, signed zeros, infinities, NaNs, subnormals and weights that
-# round, underflow or overflow the product
+# Weights of the sweep rows, among them signed ones, zeros and infinities, NaNs, subnormals, and
+# weights that round, underflow or overflow the product
 FP8_WEIGHTS = [
     0x3F800000, 0xBF800000, 0x00000000, 0x80000000, 0x7F800000, 0xFF800000,
     0x7FC00000, 0xFF800001, 0x00000001, 0x807FFFFF, 0x03800000, 0x83A5A5A5, 0x3FC00001,
@@ -136,7 +136,7 @@ def fp8_table(fmt):
     codes = np.arange(256, dtype=np.uint8)
     values = codes.view(getattr(ml_dtypes, spec["name"])).astype(np.float32)
     bits = [int(b) for b in values.view(np.uint32)]
-    # Check the library against the specification's class table before trusting it
+    # Check the library against the class table
     nans = {c for c in range(256) if is_nan(bits[c])}
     infs = {c for c in range(256) if bits[c] & 0x7FFFFFFF == 0x7F800000}
     problems = []

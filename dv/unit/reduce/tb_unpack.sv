@@ -112,8 +112,9 @@ module tb_unpack;
     return dim * element_bytes(format);
   endfunction
 
-  // FP8 values from the vector generator (ml-dtypes and softfloat), which knows nothing of the RTL:
-  // the binary32 value of every code of each format, and its product with each listed weight
+  // FP8 table of the vector generator
+  // The generator takes each code's binary32 value from ml-dtypes and each weighted product from
+  // softfloat, so that no expected FP8 value comes from the RTL's own widening.
   localparam int unsigned Fp8Formats = 2;
   localparam int unsigned Fp8MaxWeights = 16;
 
@@ -125,8 +126,7 @@ module tb_unpack;
   logic [31:0] fp8_weight[$];
   bit fp8_loaded;
 
-  // Codes expected at the output, in sum rows and in rows of each listed weight, and the row
-  // offsets that carried them
+  // Codes and offsets checked
   fp8_seen_t fp8_sum_seen[Fp8Formats];
   fp8_seen_t fp8_weight_seen[Fp8Formats][Fp8MaxWeights];
   bit [63:0] fp8_offset_seen[Fp8Formats];
@@ -206,8 +206,8 @@ module tb_unpack;
   endfunction
 
   // Make one row entry: its beats and its expected lines
-  // An FP8 sweep row is a real row at the given offset with the codes code_start, code_start + 1
-  // and so on, under the listed weight of weight_index in a weighted job.
+  // A sweep row is a real row at offset_pick, holding the codes from code_start up, weighted by
+  // the table weight weight_index in a weighted job.
   task automatic add_row(input int job, input int index, input int offset_pick = -1,
                          input int code_start = -1, input int weight_index = -1);
     rd_kind_e kind;
@@ -275,7 +275,7 @@ module tb_unpack;
           if (weighted[job]) elements[e] = model_mul(elements[e], weight);
         end
       end else if (is_fp8(format)) begin
-        // Each code's value and weighted product come from the generator's table
+        // Look up each code and its product
         int f;
         f = format - RowE4m3;
         fp8_offset_seen[f][offset] = 1'b1;
@@ -504,9 +504,9 @@ module tb_unpack;
     total_errors += errors;
   endtask
 
-  // FP8 sweep: job 0 sums rows of all 256 codes at a list of offsets, job 1 weights rows of all
-  // 256 codes by each listed weight, and random rows of jobs 2 and 3 (odd kinds among them) fall
-  // between them
+  // Sweep every code of one FP8 format
+  // Job 0 sums rows of all 256 codes at each offset of the list, and job 1 weights such rows by
+  // each table weight. Random rows of jobs 2 and 3 fall between them.
   localparam int SweepOffsets[14] = '{0, 1, 2, 3, 5, 7, 15, 31, 32, 33, 47, 61, 62, 63};
 
   task automatic add_sweep(input int extra);
@@ -529,8 +529,7 @@ module tb_unpack;
     end
   endtask
 
-  // Every code of the format went through the unit in sum rows, in rows of each listed weight and
-  // at odd offsets
+  // Check that the sweep reached every code and weight
   task automatic check_sweep(input int format);
     int f;
     int missing;
@@ -648,8 +647,7 @@ module tb_unpack;
     run_case("reset in traffic", 80, 300);
     run_case("after reset", 60);
 
-    // FP8 rows: every code of each format, summed and weighted by each listed weight, at several
-    // offsets and over rows that cross beats, with other FP8 rows between them
+    // Sweep every FP8 code, summed and weighted, at several offsets and over beats
     if (!$value$plusargs("fp8=%s", fp8_path)) fp8_path = "";
     errors = 0;
     if (fp8_path == "") begin
@@ -677,7 +675,7 @@ module tb_unpack;
       run_case("fp8 E5M2 sweep", 40, 0, RowE5m2);
       check_sweep(RowE5m2);
 
-      // FP8 rows between dequantized and FP rows, random codes and weights
+      // Mix FP8 rows with dequantized and FP rows
       set_jobs(64, 121, 1, 1024, RowE4m3, RowInt8, RowE5m2, RowInt4);
       weighted[0] = 1'b1;
       weighted[1] = 1'b0;
@@ -691,7 +689,7 @@ module tb_unpack;
       weighted[3] = 1'b0;
       run_case("fp8 and FP mixed", 120);
 
-      // FP8 rows at the input rate: a line a cycle, with no cycle for a scale and bias beat
+      // Run FP8 rows at a line a cycle, with no cycle for a scale and bias beat
       set_jobs(64, 64, 64, 64, RowE4m3, RowE5m2, RowE4m3, RowE5m2);
       weighted[0] = 1'b1;
       weighted[1] = 1'b0;
