@@ -135,6 +135,13 @@ def code_classes(s):
                         stride=dim + 5, table_skew=int(s.rng.integers(0, 64)), log2_chunk=4)
             jobs.append(place_rows(s, job, rows))
 
+        # Every code on its own element, alone and against shifted copies of itself
+        every = np.arange(256, dtype=np.uint8)
+        table = {i: np.roll(every, 37 * i).tobytes() for i in range(4)}
+        job = s.job(bags=[[0], [0, 1], [2, 3, 0], [3, 3]], dim=256, rows=4, row_fmt=fmt, stride=256 + 1,
+                    table_skew=int(s.rng.integers(0, 64)), log2_chunk=4)
+        jobs.append(place_rows(s, job, table))
+
         # Every code of the format at random
         jobs.append(s.job(bags=random_bags(s.rng, 8, 1, 6, 200), dim=100, rows=200, row_fmt=fmt,
                           values="every_code", log2_chunk=4))
