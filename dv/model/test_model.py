@@ -299,6 +299,27 @@ def test_fp8(rng):
     mem.write(job.table_base, bytes([0x7C, 0xFC]))
     check(int(m.as_bits(m.evaluate(job, mem).bags[0][0])[0]) == m.QNAN32, "E5M2 inf + -inf")
 
+    # Rows of D bytes at odd addresses across 4 KB pages, with the bytes between them untouched
+    for fmt in (m.ROW_E4M3, m.ROW_E5M2):
+        mem = m.Memory()
+        alloc = m.Allocator(0x2000_0000)
+        job = m.Job(rng, alloc, bags=[list(range(8))], dim=1023, rows=8, row_fmt=fmt, stride=1025,
+                    table_skew=4095 - 64)
+        mem.write(job.table_base - 1, bytes([0xA5]) * (8 * 1025 + 2))
+        job.place(mem)
+        crossed = 0
+        for i in range(8):
+            addr = job.table_base + i * 1025
+            crossed += addr // 4096 != (addr + 1022) // 4096
+            check(mem.read(addr + 1023, 2) == b"\xa5\xa5", f"format {fmt} row {i} gap bytes")
+        check(crossed >= 2, f"format {fmt}: {crossed} rows across a page")
+        check(mem.read(job.table_base - 1, 1) == b"\xa5", f"format {fmt} byte before the table")
+        rows = [mem.read(job.table_base + i * 1025, 1023) for i in range(8)]
+        pooled = m.evaluate(job, mem).bags[0][0]
+        check(m.as_bits(pooled).tobytes() == m.as_bits(m.tree_combine(
+            [m.chunk_partial([m.decode_row(fmt, r, 1023) for r in rows], m.f32_add)], m.f32_add)).tobytes(),
+            f"format {fmt} pooled row from the placed bytes")
+
     # Code 7 is a descriptor error, 5 and 6 are not
     for fmt, bad in [(m.ROW_E4M3, False), (m.ROW_E5M2, False), (7, True)]:
         job = m.Job(rng, alloc, bags=[[0]], dim=4, rows=2, row_fmt=fmt)
