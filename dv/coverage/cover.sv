@@ -83,7 +83,13 @@ module tb_cover
     }
     cp_dim_odd: coverpoint desc.dim[0] {bins odd = {1};}
     cp_row_fmt: coverpoint desc.row_fmt {
-      bins fp32 = {0}; bins fp16 = {1}; bins bf16 = {2}; bins int8 = {3}; bins int4 = {4};
+      bins fp32 = {0};
+      bins fp16 = {1};
+      bins bf16 = {2};
+      bins int8 = {3};
+      bins int4 = {4};
+      bins e4m3 = {5};
+      bins e5m2 = {6};
     }
     cp_pool: coverpoint desc.pool {
       bins sum = {0}; bins weighted = {1}; bins mean = {2}; bins max = {3};
@@ -321,4 +327,146 @@ bind cur_sls_infer tb_cover #(
     .cpl_wr_valid   (u_core.cpl_wr_valid),
     .cpl_wr_ready   (u_core.cpl_wr_ready),
     .cpl_wr         (u_core.cpl_wr)
+);
+
+// FP8 codes and values of the unpack units
+
+module tb_cover_unpack
+  import cur_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgDefault
+) (
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input job_t  [ Cfg.jobs-1:0]       job_table,
+    input logic                        emit,
+    input logic                        row,
+    input logic  [          2:0]       fmt,
+    input logic  [    LineW-1:0]       line_index,
+    input logic  [     DimW-1:0]       dim,
+    input logic  [Cfg.lanes-1:0][ 7:0] codes,
+    input logic                        line_valid,
+    input logic                        line_ready,
+    input line_t                       line,
+    input logic  [Cfg.lanes-1:0][31:0] values
+);
+
+  localparam int unsigned L = Cfg.lanes;
+  localparam int unsigned LanesW = $clog2(L);
+
+  // Code and value classes
+  localparam int unsigned ClassZero = 0;
+  localparam int unsigned ClassSubnormal = 1;
+  localparam int unsigned ClassNormal = 2;
+  localparam int unsigned ClassLargest = 3;
+  localparam int unsigned ClassInfinity = 4;
+  localparam int unsigned ClassNaN = 5;
+  localparam int unsigned ClassOtherNaN = 6;
+
+  function automatic int unsigned e4m3_class(logic [7:0] code);
+    if (code[6:0] == 7'h7F) return ClassNaN;
+    if (code[6:0] == 7'h7E) return ClassLargest;
+    if (code[6:3] != 4'd0) return ClassNormal;
+    return (code[2:0] == 3'd0) ? ClassZero : ClassSubnormal;
+  endfunction
+
+  function automatic int unsigned e5m2_class(logic [7:0] code);
+    if (code[6:2] == 5'h1F) return (code[1:0] == 2'd0) ? ClassInfinity : ClassNaN;
+    if (code[6:0] == 7'h7B) return ClassLargest;
+    if (code[6:2] != 5'd0) return ClassNormal;
+    return (code[1:0] == 2'd0) ? ClassZero : ClassSubnormal;
+  endfunction
+
+  function automatic int unsigned single_class(logic [31:0] value);
+    if (value[30:23] == 8'hFF) begin
+      if (value[22:0] == '0) return ClassInfinity;
+      return (value == 32'h7FC0_0000) ? ClassNaN : ClassOtherNaN;
+    end
+    if (value[30:23] != 8'd0) return ClassNormal;
+    return (value[22:0] == '0) ? ClassZero : ClassSubnormal;
+  endfunction
+
+  // Codes of an FP8 row as they are widened
+  covergroup cg_e4m3_code with function sample (int unsigned code_class);
+    cp_class: coverpoint code_class {
+      bins zero = {ClassZero};
+      bins subnormal = {ClassSubnormal};
+      bins normal = {ClassNormal};
+      bins largest = {ClassLargest};
+      bins nan = {ClassNaN};
+    }
+  endgroup
+
+  covergroup cg_e5m2_code with function sample (int unsigned code_class);
+    cp_class: coverpoint code_class {
+      bins zero = {ClassZero};
+      bins subnormal = {ClassSubnormal};
+      bins normal = {ClassNormal};
+      bins largest = {ClassLargest};
+      bins infinity = {ClassInfinity};
+      bins nan = {ClassNaN};
+    }
+  endgroup
+
+  // Values of an FP8 row at the unpack output
+  covergroup cg_fp8_value with function sample (int unsigned value_class);
+    cp_class: coverpoint value_class {
+      bins zero = {ClassZero};
+      bins subnormal = {ClassSubnormal};
+      bins normal = {ClassNormal};
+      bins infinity = {ClassInfinity};
+      bins canonical_nan = {ClassNaN};
+    }
+  endgroup
+
+  cg_e4m3_code e4m3_code_cov = new;
+  cg_e5m2_code e5m2_code_cov = new;
+  cg_fp8_value fp8_value_cov = new;
+
+  // Sample the lanes inside the row
+  logic [JobW-1:0] line_job;
+  logic [2:0] line_fmt;
+  logic [DimW-1:0] line_dim;
+
+  assign line_job = line.job;
+  assign line_fmt = job_table[line_job].desc.row_fmt;
+  assign line_dim = job_table[line_job].desc.dim;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (emit && row && fmt_fp8(fmt)) begin
+        for (int lane = 0; lane < L; lane++) begin
+          if (((DimW'(line_index) << LanesW) + DimW'(lane)) < dim) begin
+            if (fmt == RowE4m3) e4m3_code_cov.sample(e4m3_class(codes[lane]));
+            else e5m2_code_cov.sample(e5m2_class(codes[lane]));
+          end
+        end
+      end
+      if (line_valid && line_ready && line.kind == RdRow && fmt_fp8(line_fmt)) begin
+        for (int lane = 0; lane < L; lane++) begin
+          if (((DimW'(line.line) << LanesW) + DimW'(lane)) < line_dim)
+            fp8_value_cov.sample(single_class(values[lane]));
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind cur_unpack tb_cover_unpack #(
+    .Cfg(Cfg)
+) u_cover (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .job_table (job_table_i),
+    .emit      (emit),
+    .row       (fp_row_q),
+    .fmt       (fmt_q),
+    .line_index(line_index_q),
+    .dim       (dim_q),
+    .codes     (buffer_q[Cfg.lanes*8-1:0]),
+    .line_valid(line_valid_o),
+    .line_ready(line_ready_i),
+    .line      (line_o),
+    .values    (line_data_o)
 );
