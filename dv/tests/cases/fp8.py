@@ -79,7 +79,7 @@ def max_specials(s):
         codes = np.array(specials[fmt], np.uint8)
         dim = len(codes)
         rows = {i: np.roll(codes, i).tobytes() for i in range(dim)}
-        # Rows of one code each: the lone extremes against one another
+        # Pit rows of one code each against one another
         for k, code in enumerate(codes):
             rows[dim + k] = bytes([code]) * dim
         count = 2 * dim
@@ -92,7 +92,7 @@ def max_specials(s):
                         stride=dim + 3, table_skew=int(s.rng.integers(0, 64)), log2_chunk=4)
             jobs.append(place_rows(s, job, rows))
 
-    # Sum over the same rows: infinity plus infinity, infinity minus infinity and NaN
+    # Sum the same rows: infinity plus infinity, infinity minus infinity and NaN
     for fmt in FORMATS:
         codes = np.array(specials[fmt], np.uint8)
         dim = len(codes)
@@ -135,14 +135,14 @@ def code_classes(s):
                         stride=dim + 5, table_skew=int(s.rng.integers(0, 64)), log2_chunk=4)
             jobs.append(place_rows(s, job, rows))
 
-        # Every code on its own element, alone and against shifted copies of itself
+        # Put every code on its own element, alone and against shifted copies of itself
         every = np.arange(256, dtype=np.uint8)
         table = {i: np.roll(every, 37 * i).tobytes() for i in range(4)}
         job = s.job(bags=[[0], [0, 1], [2, 3, 0], [3, 3]], dim=256, rows=4, row_fmt=fmt, stride=256 + 1,
                     table_skew=int(s.rng.integers(0, 64)), log2_chunk=4)
         jobs.append(place_rows(s, job, table))
 
-        # Every code of the format at random
+        # Draw every code of the format at random
         jobs.append(s.job(bags=random_bags(s.rng, 8, 1, 6, 200), dim=100, rows=200, row_fmt=fmt,
                           values="every_code", log2_chunk=4))
     run_jobs(s, jobs)
@@ -166,11 +166,11 @@ def dims(s):
     busy_memory(s)
     jobs = []
     for fmt in FORMATS:
-        # Rows 4,097 bytes apart walk one byte a row over the end of a page
+        # Walk rows 4,097 bytes apart one byte a row over the end of a page
         jobs.append(page_table(s, PAGE - 4, bags=random_bags(s.rng, 16, 0, 12, 8), dim=1, rows=8,
                                row_fmt=fmt, stride=PAGE + 1, log2_chunk=4))
 
-        # Rows of 1,023 and 1,024 bytes at odd strides, bags led by rows over a page end
+        # Lead bags with rows of 1,023 and 1,024 bytes that cross a page end at odd strides
         for dim, skew, pool, out_fmt in ((1023, 3001, m.POOL_SUM, m.OUT_FP32),
                                          (1024, 2047, m.POOL_MEAN, m.OUT_BF16)):
             rows = 40
@@ -201,7 +201,7 @@ def chunks(s):
         jobs.append(s.job(bags=bags, dim=33, rows=rows, row_fmt=fmt, log2_chunk=6,
                           pool=[m.POOL_WEIGHTED, m.POOL_MEAN][k]))
 
-        # Two chunks a reducer and seven indices more
+        # Spread two chunks a reducer and seven indices more
         big = [int(i) for i in s.rng.integers(0, rows, 16 * reducers * 2 + 7)]
         jobs.append(s.job(bags=[[1, 2, 3], big, [5], big[:40]], dim=64, rows=rows, row_fmt=fmt,
                           log2_chunk=4, out_fmt=OUTPUTS[k]))
@@ -244,7 +244,7 @@ def train(s):
                            optimizer=[bm.OPT_SGD, bm.OPT_ADAGRAD][k % 2], pool=m.POOL_SUM, log2_chunk=4,
                            desc_row_fmt=row_fmt))
 
-    # Row format 7 fails a forward and a backward job alike
+    # Fail a forward and a backward job alike on row format 7
     jobs.append(s.job(bags=random_bags(s.rng, 3, 1, 5, rows), dim=8, rows=rows, row_fmt=7, log2_chunk=4))
     jobs.append(s.job(bags=random_bags(s.rng, 3, 1, 5, rows), dim=8, rows=rows, row_fmt=m.ROW_E5M2,
                       log2_chunk=4))
