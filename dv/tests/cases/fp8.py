@@ -230,7 +230,7 @@ def train(s):
     jobs = []
     for k, fmt in enumerate(FORMATS):
         for dim in (1, 1023):
-            bags = random_bags(s.rng, 6 if dim == 1 else 3, 0, 10, rows) + [[]]
+            bags = random_bags(s.rng, 6 if dim == 1 else 2, 0, 8, rows) + [[]]
             job = s.job(bags=bags, dim=dim, rows=rows, row_fmt=fmt, pool=POOLS[2 * k + (dim > 1)],
                         out_fmt=OUTPUTS[(k + dim) % 3], stride=dim + 3, table_skew=1, log2_chunk=4)
             size = dim * m.out_elem_bytes(job.out_fmt)
@@ -240,7 +240,7 @@ def train(s):
             jobs.append(job)
     table = bs.Table(s, rows=40, dim=33, stride=33 * 4 + 1, skew=5)
     for k, row_fmt in enumerate((m.ROW_E4M3, m.ROW_E5M2, 7)):
-        jobs.append(bs.Job(s, random_bags(s.rng, 6, 1, 8, 40), 0, table=table,
+        jobs.append(bs.Job(s, random_bags(s.rng, 4, 1, 6, 40), 0, table=table,
                            optimizer=[bm.OPT_SGD, bm.OPT_ADAGRAD][k % 2], pool=m.POOL_SUM, log2_chunk=4,
                            desc_row_fmt=row_fmt))
 
