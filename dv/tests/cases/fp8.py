@@ -135,6 +135,14 @@ def code_classes(s):
                         stride=dim + 5, table_skew=int(s.rng.integers(0, 64)), log2_chunk=4)
             jobs.append(place_rows(s, job, rows))
 
+        # Scale the classes by weights that give subnormal and infinite products
+        scales = np.array([2.0 ** -120, -2.0 ** -140, 2.0 ** 120, -2.0 ** 120, 2.0 ** -100, 1.0], np.float32)
+        positions = sum(len(bag) for bag in bags)
+        weights = scales[s.rng.integers(0, len(scales), positions)]
+        job = s.job(bags=bags, dim=dim, rows=count, row_fmt=fmt, pool=m.POOL_WEIGHTED, weights=weights,
+                    out_fmt=m.OUT_FP32, stride=dim + 2, table_skew=int(s.rng.integers(0, 64)), log2_chunk=4)
+        jobs.append(place_rows(s, job, rows))
+
         # Put every code on its own element, alone and against shifted copies of itself
         every = np.arange(256, dtype=np.uint8)
         table = {i: np.roll(every, 37 * i).tobytes() for i in range(4)}
@@ -266,7 +274,7 @@ TESTS = [
     dict(name="fp8_max_specials", builds=["default"], seed=803, build=max_specials,
          doc="FP8 max and sum over NaN, infinities, 448 and -448"),
     dict(name="fp8_code_classes", builds=["default"], seed=804, build=code_classes,
-         doc="FP8 pooled sums over every code class"),
+         doc="FP8 pooled sums over every code class, with weights that give subnormal and infinite products"),
     dict(name="fp8_dims", builds=["default"], seed=805, build=dims,
          doc="FP8 rows of D = 1 and 1,023 across 4 KB pages, and D = 1,024"),
     dict(name="fp8_chunks", builds=["default"], seed=806, build=chunks,
