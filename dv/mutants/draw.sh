@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Draw mutant lines once with shuf and add them to the table; earlier rows are never redrawn
-# MUTANT_DRAW_UNITS limits a draw to the named units, MUTANT_DRAW_FILES to paths matching an extended regex
+# MUTANT_DRAW_UNITS limits a draw to the named units, MUTANT_DRAW_FILES to paths matching an extended regex,
+# and MUTANT_DRAW_SINCE to the lines that the working tree has changed or added since that revision
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -9,6 +10,7 @@ data=${2:-15}
 seed=${MUTANT_SEED:-curassow-sls}
 units=${MUTANT_DRAW_UNITS:-all}
 files=${MUTANT_DRAW_FILES:-.}
+since=${MUTANT_DRAW_SINCE:-}
 table=dv/mutants/mutants.tsv
 work=${MUTANT_WORK:-build/mutants}
 mkdir -p "$work"
@@ -28,6 +30,18 @@ awk -F'\t' 'FILENAME == ARGV[1] {taken[$1 "\t" $2] = 1; next} !(($2 "\t" $3) in 
   "$work/taken.tsv" "$work/candidates.tsv" |
   awk -F'\t' -v units=" $units " -v files="$files" \
     '(units == " all " || index(units, " " $1 " ")) && $2 ~ files' > "$work/free.tsv"
+
+# Keep only the changed lines, from the new side of each hunk
+if [ -n "$since" ]; then
+  git diff -U0 "$since" -- rtl |
+    awk '/^\+\+\+ b\// {file = substr($0, 7); next}
+      /^@@/ {split($3, span, ","); first = substr(span[1], 2) + 0; count = (2 in span) ? span[2] + 0 : 1
+        for (n = first; n < first + count; n++) print file "\t" n}' > "$work/changed.tsv"
+  awk -F'\t' 'FILENAME == ARGV[1] {changed[$1 "\t" $2] = 1; next} ($2 "\t" $3) in changed' \
+    "$work/changed.tsv" "$work/free.tsv" > "$work/free_changed.tsv"
+  mv "$work/free_changed.tsv" "$work/free.tsv"
+  echo "draw: lines changed since $since only"
+fi
 echo "draw: $(wc -l < "$work/free.tsv") free lines in units: $units"
 
 # Draw each class with a fixed random source
