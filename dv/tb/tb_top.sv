@@ -471,6 +471,19 @@ module tb_top;
     return int'(sum * 100 / (longint'(Ports) * BucketCycles * (hi - lo)));
   endfunction
 
+  // Row-port beats per 1,000 cycles over the same middle 80% of the row traffic
+  function automatic int unsigned beat_rate_milli();
+    longint sum;
+    int unsigned lo;
+    int unsigned hi;
+    sum = 0;
+    lo  = bucket_beats.size() / 10;
+    hi  = bucket_beats.size() - bucket_beats.size() / 10;
+    if (hi <= lo) return 0;
+    for (int unsigned k = lo; k < hi; k++) sum += bucket_beats[k];
+    return int'(sum * 1000 / (longint'(BucketCycles) * (hi - lo)));
+  endfunction
+
   // Index-port beat slots in use over the middle 80% of its read traffic
   function automatic int unsigned index_slot_percent();
     longint sum;
@@ -1012,6 +1025,7 @@ module tb_top;
       $display("METRIC row_written_in_lookup %0d", looked);
     end
     $display("METRIC beat_slot_pct %0d", beat_slot_percent());
+    $display("METRIC beat_rate_milli %0d", beat_rate_milli());
     $display("METRIC index_slot_pct %0d", index_slot_percent());
     for (int p = 0; p < Ports; p++) begin
       $display("METRIC port%0d_held_cycles %0d", p, port_held[p]);
