@@ -158,7 +158,8 @@ def _cache_program(s, line, wide):
 
 def compare(s):
     """FP8 jobs under fixed 300-cycle memory, then the same jobs under random latency of 100 to
-    600 cycles with returns out of order and ready gaps on every channel."""
+    600 cycles with returns out of order and ready gaps on every channel. The training variant
+    writes each job's pooled rows to its own place, and the two runs' rows are compared."""
     s.check_ids()
     s.setup_ring(0, desc_size=12, cpl_size=12)
     e4m3 = cache.SharedTable(s, rows=1000, dim=64, row_fmt=m.ROW_E4M3)
@@ -188,9 +189,13 @@ def compare(s):
     for timing in (fixed, busy_memory):
         timing(s)
         start = len(s.segments[-1])
-        s.submit(0, jobs())
-        s.expect_records(0, 4)
-        streams.append(_beats_since(s, start))
+        batch = jobs()
+        s.submit(0, batch)
+        s.expect_records(0, len(batch))
+        if s.training:
+            streams.append([data for j in batch for _, data in s.job_writes[id(j)]])
+        else:
+            streams.append(_beats_since(s, start))
     assert streams[0] and streams[0] == streams[1]
     s.check_stream_done()
     s.max_cycles = 800000
@@ -232,6 +237,9 @@ TESTS = [
     dict(name="fp8_compare_builds", builds=["smallest", "largest"], seed=403, build=compare,
          compare_builds=True,
          doc="FP8 jobs under fixed and random memory timing, compared between the smallest and largest builds"),
+    dict(name="fp8_train_compare_builds", builds=["train_smallest", "train_largest"], seed=405,
+         build=compare, compare_builds=True,
+         doc="as fp8_compare_builds on the training variant: identical images"),
     dict(name="target1_e4m3", builds=["default"], seed=404, build=rate_e4m3,
          doc="target 1 workload with E4M3 rows: rows a cycle against 90% of the reducers' bound of 2"),
 ]
