@@ -201,6 +201,10 @@ module tb_axi_mem #(
             if (reads[i].id == ar_id_i)
               fail($sformatf("%s AR: ID %0d reused while outstanding", Name, ar_id_i));
           end
+          ar_line.push_back(ar_addr_i & ~addr_t'(LineBytes - 1));
+          ar_lines.push_back(ar_len_i + 1);
+          ar_port.push_back(Port);
+          ar_cycle.push_back(now);
         end
         b.tag  = next_tag;
         b.id   = ar_id_i;

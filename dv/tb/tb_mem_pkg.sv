@@ -74,6 +74,12 @@ package tb_mem_pkg;
   int unsigned served_port[$];
   longint served_cycle[$];
 
+  // Row reads that reached the memory: first line, lines, port and cycle of each AR
+  addr_t ar_line[$];
+  int unsigned ar_lines[$];
+  int unsigned ar_port[$];
+  longint ar_cycle[$];
+
   // Cycle of the last write-port change of each line, and row beats whose data the memory took
   // before such a change and handed over after it
   longint line_written[addr_t];

@@ -502,6 +502,7 @@ module tb_top;
   localparam logic [11:0] CacheCounters = 12'h080;
   longint mark_served[LogPorts];
   int unsigned mark_log = 0;
+  int unsigned mark_read = 0;
   int unsigned phase_log = 0;
   longint elapsed[string];
 
@@ -606,6 +607,41 @@ module tb_top;
              name, pairs, again);
     $display("METRIC %s_pinned_pairs %0d", name, pairs);
     $display("METRIC %s_pinned_reads %0d", name, again);
+  endfunction
+
+  // A read after the mark whose every line its port read in the phase before the mark must not
+  // reach memory, because a miss allocates each absent line and nothing here replaces one
+  function automatic void cache_held_reads(addr_t first, addr_t last, string name);
+    bit warm[int unsigned][addr_t];
+    longint reads;
+    longint held;
+    reads = 0;
+    held  = 0;
+    for (int unsigned k = phase_log; k < mark_log; k++) begin
+      if (served_line[k] < first || served_line[k] > last) continue;
+      warm[served_port[k]][served_line[k]] = 1'b1;
+    end
+    for (int unsigned k = mark_read; k < ar_line.size(); k++) begin
+      bit all_warm;
+      if (ar_line[k] < first || ar_line[k] > last) continue;
+      reads++;
+      all_warm = warm.exists(ar_port[k]);
+      for (int unsigned j = 0; j < ar_lines[k] && all_warm; j++) begin
+        addr_t line;
+        line = ar_line[k] + addr_t'(LineBytes * j);
+        all_warm = line <= last && warm[ar_port[k]].exists(line);
+      end
+      if (!all_warm) continue;
+      held++;
+      if (held == 1)
+        fail($sformatf(
+             "cache %s: read of %0d lines from %h on port %0d reached memory at cycle %0d, all read by the port before the mark",
+             name, ar_lines[k], ar_line[k], ar_port[k], ar_cycle[k]));
+    end
+    $display("TB: cache %s: %0d memory reads in %h to %h after the mark, %0d of lines all held",
+             name, reads, first, last, held);
+    $display("METRIC %s_memory_reads %0d", name, reads);
+    $display("METRIC %s_held_reads %0d", name, held);
   endfunction
 
   // Hits of all ports since the counters were cleared, within [low, high]
@@ -881,10 +917,15 @@ module tb_top;
           for (int unsigned p = 0; p < LogPorts; p++) mark_served[p] = served[p];
           phase_log = mark_log;
           mark_log  = served_line.size();
+          mark_read = ar_line.size();
         end
         "CPINNED": begin
           void'($sscanf(line, "%s %s %h %h", cmd, path, a, b));
           cache_pinned(a, b, path);
+        end
+        "CHELD": begin
+          void'($sscanf(line, "%s %s %h %h", cmd, path, a, b));
+          cache_held_reads(a, b, path);
         end
         "CHITS": begin
           void'($sscanf(line, "%s %s %h %h", cmd, path, a, b));

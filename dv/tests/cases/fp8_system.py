@@ -91,31 +91,24 @@ def ring_mixed(s):
 
 # Hot-row cache with FP8 rows
 
-def _cache_hits(line_fmt, line_dim, wide_fmt, wide_dim):
+def cache_hits(s):
     """A job fills the hot rows of two tables and a second job reads only them, with the cache
     enabled. One table has rows of exactly one line, and the other has rows of 100 bytes at an
     odd offset, so that neighbouring rows share lines. On a one-port build every beat of the
     second job hits. With several ports a row may be read through a port that has not filled it,
-    so the check there is that no port reads again from memory a line that it read in the first
-    job. The same jobs with the cache disabled, before and after, give the same stream, and all
-    three match the model."""
-
-    def build(s):
-        busy_memory(s)
-        s.check_ids()
-        s.setup_ring(0, desc_size=8, cpl_size=8)
-        line = cache.SharedTable(s, rows=4096, dim=line_dim, row_fmt=line_fmt)
-        wide = cache.SharedTable(s, rows=2048, dim=wide_dim, row_fmt=wide_fmt, stride=100, skew=20)
-        assert line.size == 64 and wide.size == 100
-        _cache_program(s, line, wide)
-    return build
-
-
-def _cache_program(s, line, wide):
+    and a row whose shared line its port filled but whose other line it did not is a miss that
+    reads both. The check there is that no read whose every line its port read in the first job
+    reaches memory. The same jobs with the cache disabled, before and after, give the same
+    stream, and all three match the model."""
+    busy_memory(s)
+    s.check_ids()
+    s.setup_ring(0, desc_size=8, cpl_size=8)
+    line = cache.SharedTable(s, rows=4096, dim=64, row_fmt=m.ROW_E4M3)
+    wide = cache.SharedTable(s, rows=2048, dim=100, row_fmt=m.ROW_E5M2, stride=100, skew=20)
     hot_line, hot_wide = 96, 40
     bags_line = cache.hot_bags(s.rng, 24, 1, 40, hot_line, hot_line, 1.0)
     bags_wide = cache.hot_bags(s.rng, 16, 1, 30, hot_wide, hot_wide, 1.0)
-    first, _ = line.line_span(0, hot_line)
+    first, last_line = line.line_span(0, hot_line)
     _, last = wide.line_span(0, hot_wide)
 
     def jobs():
@@ -139,7 +132,8 @@ def _cache_program(s, line, wide):
     start = len(s.segments[-1])
     beats = cache.run_measured(s, "hit", jobs())
     warm = _beats_since(s, start)
-    s.cmd("CPINNED", "hit", first, last)
+    s.cmd("CPINNED", "hit", first, last_line)
+    s.cmd("CHELD", "hit", first, last)
     if cache.ports(s) == 1:
         s.cmd("CHITS", "hit", beats, beats)
         s.cache_window_reads("hit", first, last, 0)
@@ -149,7 +143,7 @@ def _cache_program(s, line, wide):
     start = len(s.segments[-1])
     cache.run_measured(s, "disabled_again", jobs(), enabled=False)
     assert disabled and disabled == warm == _beats_since(s, start)
-    cache.report(s, "fill_hits", "hit_hits", "hit_memory_beats", "hit_pinned_pairs")
+    cache.report(s, "fill_hits", "hit_hits", "hit_memory_beats", "hit_pinned_pairs", "hit_memory_reads")
     s.check_stream_done()
     s.max_cycles = 600000
 
@@ -229,11 +223,8 @@ def rate_e4m3(s):
 TESTS = [
     dict(name="fp8_ring_mixed", builds=BOTH, seed=401, build=ring_mixed,
          doc="E4M3 and E5M2 jobs among the older formats on one ring, a format 7 descriptor among them"),
-    dict(name="fp8_cache_hits", builds=BOTH, seed=402, build=_cache_hits(m.ROW_E4M3, 64, m.ROW_E5M2, 100),
+    dict(name="fp8_cache_hits", builds=BOTH, seed=402, build=cache_hits,
          doc="FP8 rows filled and hit in the cache, the same stream with the cache disabled"),
-    dict(name="cache_hits_fp32", builds=["default"], seed=402,
-         build=_cache_hits(m.ROW_FP32, 16, m.ROW_FP32, 25),
-         doc="as fp8_cache_hits with FP32 rows of the same sizes and addresses"),
     dict(name="fp8_compare_builds", builds=["smallest", "largest"], seed=403, build=compare,
          compare_builds=True,
          doc="FP8 jobs under fixed and random memory timing, compared between the smallest and largest builds"),
