@@ -358,6 +358,38 @@ found is repeated by a scenario of the cache unit testbench whose name begins
 with ``cache_unit_cex_``. The other tests named above are top-level tests of
 ``dv/tests/cases`` unless a unit testbench is named.
 
+FP8 row format review
+=====================
+
+The plan of the FP8 row formats was reviewed before its RTL was written, together
+with the plan of the backward index sort and dedupe, by a reviewer who had no part
+in it and read the requirements and the whole architecture. The reviewer found no
+fault in the FP8 part of the plan. Each item below was worked through and found
+sound, and each has the test that now checks it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 46 50
+
+   * - No.
+     - Item found sound
+     - Covered by
+   * - 1
+     - The code table of both formats: the biases of 7 and 15, the largest finite values of 448 and 57,344, the subnormals down to 2^-9 and 2^-16, E5M2's infinities, and NaN as S.1111.111 alone in E4M3, whose S.1111.000 to S.1111.110 are finite.
+     - the unpack unit testbench (every code of both formats, dv/unit/reduce), fp8_code_classes, fp8_max_specials, the reference model's own check of all 256 codes
+   * - 2
+     - Widening is exact for every code, and every NaN leaves unpack as the canonical binary32 NaN, so the weight, max, mean and output conversion apply unchanged.
+     - the unpack unit testbench (summed and weighted), fp8_e4m3_modes, fp8_e5m2_modes, fp8_code_classes (weights that make subnormal and infinite products), fp8_max_specials
+   * - 3
+     - Codes 5 and 6 take the formats and 7 stays a descriptor error, for forward and backward jobs, and backward jobs ignore the format otherwise.
+     - fp8_format_seven, fp8_ring_mixed, fp8_train
+   * - 4
+     - FP8 rows take the INT8 byte path of unpack at 64 elements a beat with no scale and bias beat, so an FP8 row is read and unpacked at the INT8 row's rate, and the reducers bound a job of D = 64 at 2 rows a cycle on the default build.
+     - target1_e4m3, fp8_dims (D = 1, 1,023 and 1,024 across 4 KB pages), fp8_chunks, the row-beat count of every FP8 test
+   * - 5
+     - The hot-row cache, gather, splitter and reorder buffer need no change, because they see an FP8 row only through its size of D bytes.
+     - fp8_cache_hits, fp8_compare_builds, fp8_train_compare_builds
+
 Release 1.0 review
 ==================
 
