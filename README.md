@@ -62,8 +62,8 @@ response. A build without cache lines wires the port straight through.
 - Tables at any base, row count and byte stride, dimension 1 to 1,024, 32- or 64-bit offsets
   and indices, optional FP32 per-sample weights, a padding index, and a per-job bounds policy
   (zero the row and flag it, or abort the job).
-- Rows in FP32, FP16 and BF16, and row-wise INT8 and INT4 with a trailing FP16 scale and
-  bias. Sum, weighted sum, mean and max pooling. Output in FP32, BF16
+- Rows in FP32, FP16, BF16, FP8 E4M3 and FP8 E5M2, and row-wise INT8 and INT4 with a
+  trailing FP16 scale and bias. Sum, weighted sum, mean and max pooling. Output in FP32, BF16
   or FP16 with round to nearest even and canonical NaNs.
 - Bags cut into chunks of C = 16 to 4,096 indices, spread over the reducers with the least
   outstanding work, and combined pairwise level by level in chunk order.
@@ -119,15 +119,17 @@ their versions and their own commands are in `tools/` (`tools/README.rst`).
 | `doc/models.rst` | Murphi ordering models of split and merge, the hazard table and the cache line states |
 | `doc/design_review.rst` | design review findings and their fixes |
 
-## Release 1.1
+## Release 1.2
 
-This is version 1.1 of the block, and its VERSION register reads 0x00010001. It adds the
-hot-row cache with software pinning, the first item of the requirements' later work, to every
-feature of release 1.0. The cache has 1,024 lines a port in the default builds, 256 in the
-reduced builds and 4,096 in the largest builds, and the smallest builds have none (BUILD2).
-Its specification is the "Hot-row cache" section of the interface specification, its design
-review rows are in the design review, and its line-state protocol is model-checked (`make
-model`).
+This is version 1.2 of the block, and its VERSION register reads 0x00010002. It adds the FP8
+E4M3 and E5M2 row formats (row format codes 5 and 6) to release 1.1, which added the hot-row
+cache with software pinning to release 1.0. An FP8 row is D bytes, widened exactly to FP32 on
+the unpack unit's INT8 byte path at 64 elements a beat, with every NaN made canonical. The
+cache has 1,024 lines a port in the default builds, 256 in the reduced builds and 4,096 in the
+largest builds, and the smallest builds have none (BUILD2). The formats are specified under
+"Forward pass arithmetic" and the cache under "Hot-row cache" in the interface specification,
+the review rows of both are in the design review, and the cache's line-state protocol is
+model-checked (`make model`).
 
 ## Measured results
 
