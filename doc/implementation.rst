@@ -256,217 +256,72 @@ has negative slack and the routed netlist is proved equal to its RTL. ``make pnr
 the last run of every unit of ``PNR_BUILD``, prints one row a unit and fails unless every unit
 passes. Slack is the worst of the unit at each corner, in ps, and utilization is the share of
 the core that cells and macros take. Every unit of both builds has every net routed, no router
-DRC violation and no negative slack, and every unit passes but the two register blocks, whose
-proofs end with no answer, so ``make pnr-report`` fails on both builds.
+DRC violation and no negative slack, every routed netlist is proved equal to its RTL, and
+``make pnr-report`` passes on both builds.
 
 The reduced inference build (``make pnr-report``):
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: Unit, Cells / flops / macros, Utilization, WC setup / hold (ps), BC setup / hold (ps), Equivalence
 
-   * - Unit
-     - Cells / flops / macros
-     - Utilization
-     - WC setup / hold (ps)
-     - BC setup / hold (ps)
-     - Equivalence
-   * - ``glue``
-     - 11 / 2 / 0
-     - 0.0%
-     - +1022.8 / +68.1
-     - +1022.8 / +31.5
-     - pass
-   * - ``regs``
-     - 26,543 / 4,482 / 0
-     - 12.2%
-     - +309.3 / +66.2
-     - +693.1 / +33.6
-     - no answer
-   * - ``idx``
-     - 158,361 / 30,913 / 97
-     - 21.3%
-     - +10.8 / +20.8
-     - +647.6 / +8.1
-     - pass
-   * - ``split``
-     - 12,943 / 2,059 / 2
-     - 8.2%
-     - +80.1 / +21.2
-     - +661.8 / +25.3
-     - pass
-   * - ``gather``
-     - 24,460 / 5,377 / 0
-     - 12.8%
-     - +194.5 / +49.4
-     - +881.8 / +29.6
-     - pass
-   * - ``rob``
-     - 56,617 / 11,369 / 8
-     - 53.3%
-     - +300.3 / +72.0
-     - +805.0 / +15.9
-     - pass
-   * - ``cache``
-     - 153,997 / 38,025 / 10
-     - 54.6%
-     - +273.6 / +29.7
-     - +722.8 / +19.1
-     - pass
-   * - ``unpack``
-     - 99,817 / 12,645 / 0
-     - 53.3%
-     - +157.2 / +66.1
-     - +899.1 / +23.9
-     - pass
-   * - ``reduce``
-     - 30,667 / 5,920 / 4
-     - 19.2%
-     - +124.1 / +66.9
-     - +610.0 / +27.7
-     - pass
-   * - ``merge``
-     - 60,052 / 9,528 / 30
-     - 51.6%
-     - +76.7 / +43.2
-     - +720.0 / +15.4
-     - pass
-   * - ``post``
-     - 47,282 / 5,859 / 9
-     - 25.5%
-     - +206.0 / +43.5
-     - +784.5 / +28.7
-     - pass
-   * - ``out_stream``
-     - 5,715 / 722 / 0
-     - 2.2%
-     - +907.3 / +48.5
-     - +979.5 / +41.4
-     - pass
+   ``glue``, "11 / 2 / 0", 0.0%, +1022.8 / +68.1, +1022.8 / +31.5, pass
+   ``regs``, "27,041 / 4,485 / 0", 12.3%, +468.6 / +76.0, +763.2 / +36.7, pass
+   ``idx``, "158,361 / 30,913 / 97", 21.3%, +10.8 / +20.8, +647.6 / +8.1, pass
+   ``split``, "12,943 / 2,059 / 2", 8.2%, +80.1 / +21.2, +661.8 / +25.3, pass
+   ``gather``, "25,911 / 5,377 / 0", 13.2%, +183.2 / +61.6, +838.8 / +26.6, pass
+   ``rob``, "56,617 / 11,369 / 8", 53.3%, +300.3 / +72.0, +805.0 / +15.9, pass
+   ``cache``, "153,997 / 38,025 / 10", 54.6%, +273.6 / +29.7, +722.8 / +19.1, pass
+   ``unpack``, "101,313 / 12,645 / 0", 53.4%, +158.6 / +60.4, +889.0 / +22.6, pass
+   ``reduce``, "30,667 / 5,920 / 4", 19.2%, +124.1 / +66.9, +610.0 / +27.7, pass
+   ``merge``, "60,052 / 9,528 / 30", 51.6%, +76.7 / +43.2, +720.0 / +15.4, pass
+   ``post``, "47,282 / 5,859 / 9", 25.5%, +206.0 / +43.5, +784.5 / +28.7, pass
+   ``out_stream``, "5,715 / 722 / 0", 2.2%, +907.3 / +48.5, +979.5 / +41.4, pass
 
 The reduced training build (``make pnr-report PNR_BUILD=train_reduced``) also holds the units
 ``glue``, ``split``, ``gather``, ``rob``, ``cache``, ``unpack``, ``reduce``, ``merge`` and
 ``post``, with the figures of the table above. Its other units:
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: Unit, Cells / flops / macros, Utilization, WC setup / hold (ps), BC setup / hold (ps), Equivalence
 
-   * - Unit
-     - Cells / flops / macros
-     - Utilization
-     - WC setup / hold (ps)
-     - BC setup / hold (ps)
-     - Equivalence
-   * - ``train_regs``
-     - 30,767 / 5,772 / 0
-     - 14.5%
-     - +413.1 / +34.0
-     - +757.8 / +33.7
-     - no answer
-   * - ``train_idx``
-     - 195,751 / 39,000 / 101
-     - 21.5%
-     - +34.7 / +64.4
-     - +602.7 / +10.2
-     - pass
-   * - ``train_out_axi``
-     - 58,895 / 10,196 / 3
-     - 30.8%
-     - +282.3 / +53.5
-     - +881.3 / +21.4
-     - pass
-   * - ``train_update_front``
-     - 53,345 / 11,755 / 12
-     - 40.3%
-     - +203.2 / +39.3
-     - +715.6 / +10.9
-     - pass
-   * - ``train_update_adagrad``
-     - 133,738 / 28,704 / 12
-     - 58.3%
-     - +82.0 / +24.5
-     - +634.9 / +12.6
-     - pass
-   * - ``train_update_grad``
-     - 38,782 / 7,879 / 16
-     - 35.4%
-     - +265.6 / +40.3
-     - +883.0 / +8.5
-     - pass
-   * - ``train_update_sum``
-     - 64,802 / 9,830 / 48
-     - 54.1%
-     - +206.9 / +44.4
-     - +907.8 / +21.0
-     - pass
-   * - ``train_update_row_ctl``
-     - 77,246 / 12,828 / 3
-     - 39.0%
-     - +315.1 / +4.6
-     - +918.6 / +12.9
-     - pass
-   * - ``train_update_lanes``
-     - 77,946 / 9,136 / 0
-     - 53.4%
-     - +163.6 / +45.2
-     - +966.6 / +33.9
-     - pass
-   * - ``train_update_read``
-     - 1,542 / 192 / 0
-     - 0.6%
-     - +252.5 / +46.3
-     - +668.4 / +40.9
-     - pass
-   * - ``train_update_write``
-     - 3,064 / 177 / 0
-     - 1.1%
-     - +475.3 / +60.5
-     - +763.3 / +35.4
-     - pass
-   * - ``train_update_hazard``
-     - 25,491 / 5,267 / 3
-     - 53.7%
-     - +387.6 / +45.9
-     - +791.8 / +9.8
-     - pass
-   * - ``train_update_rows``
-     - 3,191 / 598 / 3
-     - 53.4%
-     - +761.4 / +25.4
-     - +1081.4 / +25.7
-     - pass
-   * - ``train_update_job``
-     - 27,686 / 3,864 / 6
-     - 11.1%
-     - +195.1 / +35.1
-     - +683.6 / +16.1
-     - pass
-   * - ``train_core_merge``
-     - 1,253 / 0 / 0
-     - 0.4%
-     - +604.1 / +152.4
-     - +829.3 / +118.5
-     - pass
+   ``train_regs``, "32,226 / 5,775 / 0", 15.0%, +349.1 / +57.3, +714.2 / +37.0, pass
+   ``train_idx``, "195,751 / 39,000 / 101", 21.5%, +34.7 / +64.4, +602.7 / +10.2, pass
+   ``train_out_axi``, "58,895 / 10,196 / 3", 30.8%, +282.3 / +53.5, +881.3 / +21.4, pass
+   ``train_update_front``, "53,345 / 11,755 / 12", 40.3%, +203.2 / +39.3, +715.6 / +10.9, pass
+   ``train_update_adagrad``, "133,738 / 28,704 / 12", 58.3%, +82.0 / +24.5, +634.9 / +12.6, pass
+   ``train_update_grad``, "38,782 / 7,879 / 16", 35.4%, +265.6 / +40.3, +883.0 / +8.5, pass
+   ``train_update_sum``, "64,802 / 9,830 / 48", 54.1%, +206.9 / +44.4, +907.8 / +21.0, pass
+   ``train_update_row_ctl``, "77,246 / 12,828 / 3", 39.0%, +315.1 / +4.6, +918.6 / +12.9, pass
+   ``train_update_lanes``, "77,946 / 9,136 / 0", 53.4%, +163.6 / +45.2, +966.6 / +33.9, pass
+   ``train_update_read``, "1,542 / 192 / 0", 0.6%, +252.5 / +46.3, +668.4 / +40.9, pass
+   ``train_update_write``, "3,064 / 177 / 0", 1.1%, +475.3 / +60.5, +763.3 / +35.4, pass
+   ``train_update_hazard``, "25,491 / 5,267 / 3", 53.7%, +387.6 / +45.9, +791.8 / +9.8, pass
+   ``train_update_rows``, "3,191 / 598 / 3", 53.4%, +761.4 / +25.4, +1081.4 / +25.7, pass
+   ``train_update_job``, "27,343 / 3,864 / 6", 11.0%, +173.2 / +25.4, +671.1 / +15.6, pass
+   ``train_core_merge``, "1,253 / 0 / 0", 0.4%, +604.1 / +152.4, +829.3 / +118.5, pass
 
 The report sets the sum of the units' cells beside the cells of the whole build after
-synthesis, 676,465 against 605,539 for the reduced inference build and 1,279,345 against
-1,188,383 for the reduced training build. The build holds two unpack units, two reducers and
+synthesis, 679,910 against 612,190 for the reduced inference build and 1,283,408 against
+1,180,244 for the reduced training build. The build holds two unpack units, two reducers and
 two halves of the row path's lanes where the table lists one of each, and layout adds buffers
 and the clock tree. A unit alone also carries port buffers and timing repair that the build
 does not need. The row arbiters of a build with one port have a single input each and are only
 wiring, so ``glue`` holds little more than the reset synchronizer's two flops.
 
-The proofs of ``regs`` and ``train_regs`` end with no answer after 2,575 s and 2,659 s, without
-pairing every register. The checker leaves the 32 bits of the read data capture (``rdata_q`` in
-``cur_regs_file``), which has no reset, open, and 72 registers of the RTL unknown after reset.
-The proof of the synthesized ``train_regs`` netlist gives the same result, so the layout is not
-the cause. The checker's relaxed settings for registers without reset are not used, because they
-weaken the proof.
+The wrappers of ``regs`` and ``train_regs`` bring out the register block's cache control,
+command and counter ports, as the core connects them. With the counter input left open, the RTL
+reference holds X for the counters of port 0, and a read of them loads that X into the read data
+capture (``rdata_q`` in ``cur_regs_file``), where the netlist drives a value. The checker cannot
+pair a value with an X that it must treat as free, so the proof ran out of its budget. The
+capture itself has no reset, because a read whose setup phase falls in reset must return the
+registers' reset values. Both proofs now take under 30 s.
 
-Synthesis for layout estimates that three units miss the clock under its derate, and their
-layouts meet it. These are the Adagrad control by 18 ps, inside the FP adder of its state update,
-the unpack unit by 99 ps, from a lane's bias adder into its weight multiplier, and the whole row
-path by 16 ps, whose control and lanes are laid out apart (``make pnr-synth
-PNR_BUILD=train_reduced PNR_UNIT=<unit>``).
+Synthesis for layout estimates that two of the units above miss the clock under its derate, and
+their layouts meet it: the Adagrad control by 18 ps, inside the FP adder of its state update,
+and the unpack unit by 69 ps, from a lane's bias adder into its weight multiplier. The whole row
+path, whose control and lanes are laid out apart, was estimated at 16 ps short by ``make
+pnr-synth PNR_BUILD=train_reduced PNR_UNIT=train_update_row`` before the FP8 formats, and that
+run was not repeated, because its RTL has not changed since.
 
 The write port's wrapper brings out the port's snoop handshake. With the snoop acknowledge left
 open, synthesis removes the payload register file, and the equivalence check then finds the
