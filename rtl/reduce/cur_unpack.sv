@@ -166,6 +166,7 @@ module cur_unpack #(
 
   // Emit lines
   logic                      en;
+  (* keep *)logic                      line_en_q;
   logic                      data_row;
   logic                      long_ahead;
   logic                      data_present;
@@ -191,7 +192,7 @@ module cur_unpack #(
   // Wait for the second tail beat, which completes the scale and bias. Hold a line of a non-INT
   // job while a dequantized line could still leave after it.
   assign data_row = fp_row_q || qrow_q;
-  assign emit = en && row_active_q && !lines_done_q && data_present && !tail_left_q &&
+  assign emit = line_en_q && row_active_q && !lines_done_q && data_present && !tail_left_q &&
       (quant_q || !long_ahead);
 
   assign line_full = count_q >= line_bytes_q;
@@ -589,7 +590,27 @@ module cur_unpack #(
   assign push            = en && (short_push || long_push);
   assign push_entry.info = long_push ? long_info : meta_q[MulStages].info;
   assign push_entry.data = long_push ? long_data : product;
-  assign en              = out_count != OutCountW'(OutDepth);
+
+  // Register the enable from the output buffer's next count, in two copies. The line buffer's
+  // emit, shift and append form the unit's longest path, so they take a copy of their own rather
+  // than a branch of the enable tree that stalls every pipeline stage.
+  logic                 out_pop;
+  logic [OutCountW-1:0] out_count_next;
+  (* keep *)logic                 en_q;
+
+  assign out_pop        = line_valid_o && line_ready_i;
+  assign out_count_next = out_count + OutCountW'(push) - OutCountW'(out_pop);
+  assign en             = en_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      en_q      <= 1'b1;
+      line_en_q <= 1'b1;
+    end else begin
+      en_q      <= out_count_next != OutCountW'(OutDepth);
+      line_en_q <= out_count_next != OutCountW'(OutDepth);
+    end
+  end
 
   cur_fifo #(
       .data_t(out_entry_t),
@@ -636,6 +657,10 @@ module cur_unpack #(
   a_continuation_in_row :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       head_valid && !head.row_first |-> row_active_q);
+
+  a_enable_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      en_q == (out_count != OutCountW'(OutDepth)) && line_en_q == en_q);
 
   a_in_fifo_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_count <= InCountW'(InDepth));
