@@ -107,7 +107,7 @@ def write_times(path, measured, command):
             f.write(f"{name} {build} {seconds:.0f}\n")
 
 
-def times_from_log(log_path, out_path):
+def times_from_log(log_path, out_path, keep=False):
     """Write the times table from the result lines of a test log; return the number of bad lines."""
     measured = []
     bad = 0
@@ -142,9 +142,25 @@ def times_from_log(log_path, out_path):
     if not measured:
         print(f"no result lines in {log_path}")
         return 1
-    write_times(out_path, measured, "dv/run_tests.py --times-from-log "
-                f"{os.path.relpath(os.path.abspath(log_path), ROOT)}, from the test log of a full CI run.")
-    print(f"{len(measured)} runs written to {os.path.relpath(out_path, ROOT)}, {bad} result lines without a time")
+
+    # Keep the earlier time of each run of the suite that the log lacks
+    kept = []
+    if keep:
+        logged = {(name, build) for name, build, _ in measured}
+        suite = {(t["name"], b) for t in load_cases() if not t.get("outside_ci") for b in t["builds"]}
+        suite |= {(u, "-") for u in glob.glob(os.path.join("dv", "unit", "*", "run.sh"), root_dir=ROOT)}
+        suite.add(("model_selfcheck", "-"))
+        for (name, build), seconds in load_times().items():
+            if (name, build) in suite and (name, build) not in logged:
+                kept.append((name, build, seconds))
+    source = os.path.relpath(os.path.abspath(log_path), ROOT)
+    if kept:
+        note = f"{source} --keep-times, from a test log; {len(kept)} runs that it lacks keep their earlier time."
+    else:
+        note = f"{source}, from the test log of a full CI run."
+    write_times(out_path, measured + kept, "dv/run_tests.py --times-from-log " + note)
+    print(f"{len(measured)} runs written to {os.path.relpath(out_path, ROOT)} and {len(kept)} kept, "
+          f"{bad} result lines without a time")
     return bad
 
 
@@ -495,13 +511,15 @@ def main():
     parser.add_argument("--times-from-log", metavar="LOG",
                         help="write the times table (or --write-times FILE) from the result lines of a test log, "
                              "and exit")
+    parser.add_argument("--keep-times", action="store_true",
+                        help="with --times-from-log, keep the earlier time of each run that the log lacks")
     parser.add_argument("--netlist", help="run the gate-level tests on this netlist instead of the RTL")
     parser.add_argument("--cells", nargs="*", default=[], help="cell models of a gate-level run")
     parser.add_argument("--record", help="write each top-level result to this JSON file")
     args = parser.parse_args()
 
     if args.times_from_log:
-        return 1 if times_from_log(args.times_from_log, args.write_times or TIMES) else 0
+        return 1 if times_from_log(args.times_from_log, args.write_times or TIMES, args.keep_times) else 0
 
     tests = [t for t in load_cases() if args.outside_ci or not t.get("outside_ci")]
 
