@@ -1,10 +1,11 @@
 # Tool commands of the team's flow (simulator, synthesis, layout, equivalence)
 
 # Simulator: placeholders are filled in by dv/run_tests.py and the unit test scripts.
-# One simulation thread and one build thread give the least CPU time a test, and the cache
+# Run without a build thread, because with one poppy keeps a second thread busy for the whole
+# run, even on a cached image, and a test then takes about twice the processor time. The cache
 # keeps each build's compiled image. Every option here is part of the cache key, so keep them
 # the same for all tests of a build.
-SIM_CMD  ?= poppy sim -f {files} --top {top} {defines} {plusargs} --seed {seed} --threads 1 --build-threads 1 --cache {cache}
+SIM_CMD  ?= poppy sim -f {files} --top {top} {defines} {plusargs} --seed {seed} --threads 1 --build-threads 0 --cache {cache}
 
 # Extra simulator options for a run from a random two-state initial state of the design
 SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module {dut}
