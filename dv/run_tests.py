@@ -155,7 +155,7 @@ def times_from_log(log_path, out_path, keep=False):
                 kept.append((name, build, seconds))
     source = os.path.relpath(os.path.abspath(log_path), ROOT)
     if kept:
-        note = f"{source} --keep-times, from a test log; {len(kept)} runs that it lacks keep their earlier time."
+        note = f"{source} --keep-times, keeping the earlier time of each run that the log lacks ({len(kept)} in all)."
     else:
         note = f"{source}, from the test log of a full CI run."
     write_times(out_path, measured + kept, "dv/run_tests.py --times-from-log " + note)
