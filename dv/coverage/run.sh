@@ -8,6 +8,7 @@ COV_JOBS=${COV_JOBS:-$(nproc)}
 COV_RUNS=${COV_RUNS:-dv/coverage/runs.txt}
 COV_OPT=${COV_OPT:--Og}
 COV_OPT_TRAIN=${COV_OPT_TRAIN:--O1}
+COV_GROUPS=${COV_GROUPS:-4}
 PY=${PY:-python3}
 ERROR_LINES='error|killed|no space|fatal|internal compiler error|segmentation fault'
 export COV_DIR
@@ -47,7 +48,9 @@ echo "coverage: ${#runs[@]} runs on the $(echo $builds | sed 's/ /, /g') builds,
 # Build one binary per build. The inference model's code is compiled at -Og, which takes about
 # half the compile time of -O1 for a fifth more run time, and the training model's at -O1, where
 # -Og saved too little compile time (see Verification, Coverage). The code that runs once at the
-# start stays at -O0 and the simulator's runtime library at -O1.
+# start stays at -O0 and the simulator's runtime library at -O1. The model's hundred or so files
+# are joined into four of each kind, because each file otherwise loads the precompiled header of
+# the whole model, and the default build's compile took 403 s of processor time instead of 340 s.
 build_one() {
   local b=$1
   local files=rtl/cur_sls_infer.f
@@ -66,7 +69,7 @@ build_one() {
 
   verilator --binary --timing --assert --coverage-line --coverage-user \
     --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-    --build-jobs "$2" --output-groups 0 \
+    --build-jobs "$2" --output-groups "$COV_GROUPS" \
     -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
     --Mdir "$COV_DIR/$b/obj" -o sim --top-module tb_top $defines \
     -f "$files" -f dv/tb/tb.f $cover dv/coverage/cover_cache.sv \
