@@ -439,13 +439,12 @@ module cur_idx_offs #(
     end
   end
 
-  // Subtract both halves
+  // Subtract the low halves
   logic          c1_valid_q;
   token_t        c1_q;
   logic   [63:0] prev_q;
   logic   [63:0] c1_prev_q;
   logic   [32:0] c1_low_q;
-  logic   [32:0] c1_high_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -460,20 +459,16 @@ module cur_idx_offs #(
       c1_q      <= token;
       c1_prev_q <= prev_q;
       c1_low_q  <= {1'b0, token.value[31:0]} - {1'b0, prev_q[31:0]};
-      c1_high_q <= {1'b0, token.value[63:32]} - {1'b0, prev_q[63:32]};
       if (token.kind == TokElem) prev_q <= token.value;
     end
   end
 
-  // Check the bag length
+  // Subtract the high halves and check
   logic              c2_valid_q;
   token_t            c2_q;
   logic   [    63:0] c2_prev_q;
   logic   [    32:0] c2_low_q;
-  logic   [    32:0] c2_high_q;
-  logic              high_zero;
-  logic              high_negative;
-  logic              high_nonzero;
+  logic   [    32:0] high;
   logic              dead_q;
   logic   [SeqW-1:0] dead_seq_q;
   logic              bag_push;
@@ -494,16 +489,10 @@ module cur_idx_offs #(
       c2_q      <= c1_q;
       c2_prev_q <= c1_prev_q;
       c2_low_q  <= c1_low_q;
-      c2_high_q <= c1_high_q;
     end
   end
 
-  // Fold the low borrow into the high difference
-  // The high halves are subtracted a stage early and the borrow is taken by compares alone, so
-  // that no carry chain runs into the bag check.
-  assign high_zero     = c2_high_q == '0;
-  assign high_negative = c2_high_q[32] || (high_zero && c2_low_q[32]);
-  assign high_nonzero  = c2_low_q[32] ? (c2_high_q[31:0] != 32'd1) : (c2_high_q[31:0] != '0);
+  assign high = {1'b0, c2_q.value[63:32]} - {1'b0, c2_prev_q[63:32]} - 33'(c2_low_q[32]);
 
   always_comb begin
     bag_push      = 1'b0;
@@ -519,11 +508,11 @@ module cur_idx_offs #(
         TokElem: begin
           if (c2_q.elem != '0) begin
             bag_push = 1'b1;
-            if (high_negative) begin
+            if (high[32]) begin
               bag_in.last   = 1'b1;
               bag_in.status = StatusOffsetOrder;
               ends_job      = 1'b1;
-            end else if (high_nonzero || (c2_low_q[31:0] > 32'(MaxBagLen))) begin
+            end else if ((high[31:0] != '0) || (c2_low_q[31:0] > 32'(MaxBagLen))) begin
               bag_in.last   = 1'b1;
               bag_in.status = StatusBagTooLong;
               ends_job      = 1'b1;
@@ -583,15 +572,6 @@ module cur_idx_offs #(
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
-  logic [32:0] high_full;
-
-  assign high_full = {1'b0, c2_q.value[63:32]} - {1'b0, c2_prev_q[63:32]} - 33'(c2_low_q[32]);
-
-  a_high_check :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      c2_valid_q && c2_q.kind == TokElem && c2_q.elem != '0 |->
-      high_negative == high_full[32] && (high_full[32] || high_nonzero == (high_full[31:0] != '0)));
-
   a_bag_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bag_push |-> bag_fifo_ready);
 
