@@ -64,7 +64,9 @@ Keep these cuts when you change the RTL:
 
 * The unpack unit loads the line size of its row (``line_bytes_q``) at the row's first beat, and
   compares and subtracts it from the held byte count ahead of the emit decision, which then only
-  selects the new count.
+  selects the new count. Its enable is registered from the output buffer's next count, and the
+  line buffer's emit takes a copy of that register of its own (``line_en_q``) instead of a
+  branch of the enable tree that stalls every pipeline stage.
 * The FP adder takes its far-path normalizing shift from a compare of the aligned operands, and
   its near-path exponent from one subtraction of the leading zero count, so that the count and
   the carry chain do not feed the exponent register in series.
@@ -100,7 +102,9 @@ cycle and the lookup reads a set, and compares every ring entry, in the cycle it
 1,024 and 4,096 lines the pseudo-LRU bits take 192, 768 and 3,072 flops and the ring 512, 640
 and 768, so no array is over 4,096 bits. The cache synthesized alone, under the derate of
 synthesis for layout (see Layout, Constraints), gives these figures. The cache of the default
-build is synthesized from ``syn/units/cur_unit_cache_default.sv`` and is not laid out.
+build is synthesized from ``syn/units/cur_unit_cache_default.sv`` and is not laid out. Its
+figure is from the cache's last RTL change, and the reduced build's from the layout runs of
+this release.
 
 .. list-table::
    :header-rows: 1
@@ -111,9 +115,9 @@ build is synthesized from ``syn/units/cur_unit_cache_default.sv`` and is not lai
      - Clock of 1,739 ps
      - Command
    * - Reduced build, 256 lines
-     - 125,925
-     - 37,769
-     - met with 5 ps to spare
+     - 126,494
+     - 38,025
+     - met with 7 ps to spare
      - ``make pnr-synth PNR_UNIT=cache``
    * - Default build, 1,024 lines
      - 75,761
