@@ -457,44 +457,32 @@ module tb_top;
   // Fields of the last record checked with CPLABORT
   logic [31:0] abort_bags = '0;
 
-  // Read-port beat slots in use over the middle 80% of the row traffic
+  // Beats a cycle and port over the middle 80% of a traffic log, times a scale
+  function automatic int unsigned middle_rate(const ref int unsigned buckets[$], input longint scale,
+                                              input longint ports);
+    longint sum;
+    int unsigned lo;
+    int unsigned hi;
+    sum = 0;
+    lo  = buckets.size() / 10;
+    hi  = buckets.size() - buckets.size() / 10;
+    if (hi <= lo) return 0;
+    for (int unsigned k = lo; k < hi; k++) sum += buckets[k];
+    return int'(sum * scale / (ports * BucketCycles * (hi - lo)));
+  endfunction
 
+  // Read-port beat slots in use, and row-port beats per 1,000 cycles
   function automatic int unsigned beat_slot_percent();
-    longint sum;
-    int unsigned lo;
-    int unsigned hi;
-    sum = 0;
-    lo  = bucket_beats.size() / 10;
-    hi  = bucket_beats.size() - bucket_beats.size() / 10;
-    if (hi <= lo) return 0;
-    for (int unsigned k = lo; k < hi; k++) sum += bucket_beats[k];
-    return int'(sum * 100 / (longint'(Ports) * BucketCycles * (hi - lo)));
+    return middle_rate(bucket_beats, 100, Ports);
   endfunction
 
-  // Row-port beats per 1,000 cycles over the same middle 80% of the row traffic
   function automatic int unsigned beat_rate_milli();
-    longint sum;
-    int unsigned lo;
-    int unsigned hi;
-    sum = 0;
-    lo  = bucket_beats.size() / 10;
-    hi  = bucket_beats.size() - bucket_beats.size() / 10;
-    if (hi <= lo) return 0;
-    for (int unsigned k = lo; k < hi; k++) sum += bucket_beats[k];
-    return int'(sum * 1000 / (longint'(BucketCycles) * (hi - lo)));
+    return middle_rate(bucket_beats, 1000, 1);
   endfunction
 
-  // Index-port beat slots in use over the middle 80% of its read traffic
+  // Index-port beat slots in use
   function automatic int unsigned index_slot_percent();
-    longint sum;
-    int unsigned lo;
-    int unsigned hi;
-    sum = 0;
-    lo  = index_bucket_beats.size() / 10;
-    hi  = index_bucket_beats.size() - index_bucket_beats.size() / 10;
-    if (hi <= lo) return 0;
-    for (int unsigned k = lo; k < hi; k++) sum += index_bucket_beats[k];
-    return int'(sum * 100 / (longint'(BucketCycles) * (hi - lo)));
+    return middle_rate(index_bucket_beats, 100, 1);
   endfunction
 
   // Hot-row cache: counters and the read log since the last CMARK
