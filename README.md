@@ -186,7 +186,6 @@ These tests are listed in `dv/tests/known_issues.txt`, so they run and report bu
 
 These checks fail or are missing:
 
-- `make pnr-report` fails on both reduced builds, because the equivalence proofs of the register blocks (`regs` and `train_regs`) end with no answer after about 2,600 s, the 32 bits of the read data capture without reset left open. Every other unit passes.
 - The whole reduced builds have not been laid out, and unit figures predict no whole-build layout, because each unit alone is timed with port budgets on every port.
 - The synthesized whole builds have not been proved equal to the RTL, because the equivalence checker gave no answer on them.
 - The formal proofs are bounded at 9 to 20 cycles, because unbounded proofs of the merge unit and the hazard table did not converge within minutes.
@@ -195,7 +194,13 @@ These checks fail or are missing:
 - Several top-level cache checks are exact only on one-port builds, because the port that reads a row is not specified.
 - Mutant m22 is waived, because it changes only the cycle in which a weighted chunk takes its slot, never a result or the order at a port, which rests on reading the code.
 
+These features of the requirements' later work are not built yet:
+
+- Backward index sort and dedupe (version 1.3), Adam with FP32 master weights and per-ring QoS rate limits. The plan of the first is reviewed, and none of the three is in the RTL.
+
 These are limits of the design:
+
+- The default inference build misses the clock in synthesis by 52 ps (`make synth`), in the index unit's offset check (`u_idx.u_offs`, from `c2_prev_q` into its bag FIFO). With the FP8 formats its worst path moved into the unpack unit's line buffer (100 ps short), which the registered enable of unpack fixed. Subtracting the offsets' high halves a stage early removed the index path from the estimate, but the index unit's layout then missed WC setup by 71 ps and the training index unit's BC hold by 1.9 ps, so that change was taken back. The reduced inference build meets the clock with 0 ps to spare, and every unit of both reduced builds meets it after layout.
 
 - The reduced training build meets the clock in synthesis with no margin (0 ps), and the Adagrad control and the whole row path miss their unit estimates by 18 ps and 16 ps, in the FP adder and multiplier that every unit shares. Their layouts meet the clock, and faster FP units cost the default inference build 88 ps.
 - The layouts with the thinnest margins are the index unit (WC setup +10.8 ps, after its hold margin of 20 ps) and the row path's control (WC hold +4.6 ps), because each unit is timed alone with port budgets on every port.
