@@ -450,6 +450,19 @@ Limits of the checks
 The README, Known issues, lists the failing tests and the limits of the block and of the checks
 as a whole. These are the limits of the testbench, the checkers and the scripts:
 
+- The coverage simulator counts no taken arm of an ``if (...) return`` in a function, so
+  ``cur_unpack`` stays at 86.7% of its branches under ``make coverage``, with nine such arms in
+  the FP8 widening functions and four in the FP16 and integer ones. The FP8 cover points show
+  every code class of both formats widened.
+- ``dv/coverage/runs.txt`` was selected before the FP8 formats, and ``fp8_code_classes`` was
+  added to it by hand for the FP8 cover points. A full coverage run and a new selection have not
+  been made since.
+- On builds of more than one port, ``fp8_cache_hits`` bounds the hits of its table of 100-byte
+  rows and checks only that no read whose lines its own port filled reaches memory, because the
+  port that reads a row is not specified. On the reduced build it counts every hit exactly.
+- The four mutants of the FP8 lines of ``cur_unpack`` (m57 to m60) are all in control logic,
+  because the mutant script's classifier finds no data line among the changed lines, and all four
+  are killed by the unpack unit testbench alone.
 - The cache unit testbench cannot see line state, so in random traffic a hit lost to a spurious
   miss passes unseen there.
 - On builds of more than one port, ``cache_pin_window`` checks only the lines that its first
