@@ -146,6 +146,7 @@ figures are in Implementation, and the CI stage times and backward rates in Veri
 | Target 2: 2,048 bags of 1 to 40 plus one of 65,536, C = 256 | at most 1.2 x (row beats / 4) + 2,000 = 131,585 cycles | 110,166 cycles | `target_long_bag` |
 | Target 2 workload at C = 16 | at most 130,240 cycles | 109,056 cycles | `target2_c16` |
 | Target 3: idle engine, one-row bag, D = 64, FP32 output | at most 40 cycles | 32 cycles | `target_idle_latency` |
+| Target 1 workload with FP8 E4M3 rows, against the reducers' bound of 2 rows a cycle | no requirement; the test asks for at least 90% of the bound | 1.91 rows a cycle (96%), 47% of read-port beat slots | `target1_e4m3` |
 | Training variant, the same case to the first AW of the pooled row | no target | 36 cycles | `train_idle_latency` |
 | Round-robin over a port's reducers, one reducer with two thirds of the chunks | at least 90% | 98% (reduced build 97%) | `round_robin_ports` |
 | Three reducers and four ports, one-beat FP32 rows, 800-cycle memory: reads on each port | at least 7,541 of 60,335 | 11,211, 18,997, 18,891, 11,236 | `three_reducer_ports` |
