@@ -275,7 +275,7 @@ The reduced inference build (``make pnr-report``):
    ``gather``, "25,911 / 5,377 / 0", 13.2%, +183.2 / +61.6, +838.8 / +26.6, pass
    ``rob``, "56,617 / 11,369 / 8", 53.3%, +300.3 / +72.0, +805.0 / +15.9, pass
    ``cache``, "153,997 / 38,025 / 10", 54.6%, +273.6 / +29.7, +722.8 / +19.1, pass
-   ``unpack``, "101,313 / 12,645 / 0", 53.4%, +158.6 / +60.4, +889.0 / +22.6, pass
+   ``unpack``, "101,279 / 12,647 / 0", 53.4%, +174.6 / +60.2, +904.0 / +24.4, pass
    ``reduce``, "30,667 / 5,920 / 4", 19.2%, +124.1 / +66.9, +610.0 / +27.7, pass
    ``merge``, "60,052 / 9,528 / 30", 51.6%, +76.7 / +43.2, +720.0 / +15.4, pass
    ``post``, "47,282 / 5,859 / 9", 25.5%, +206.0 / +43.5, +784.5 / +28.7, pass
@@ -305,8 +305,8 @@ The reduced training build (``make pnr-report PNR_BUILD=train_reduced``) also ho
    ``train_core_merge``, "1,253 / 0 / 0", 0.4%, +604.1 / +152.4, +829.3 / +118.5, pass
 
 The report sets the sum of the units' cells beside the cells of the whole build after
-synthesis, 679,910 against 612,190 for the reduced inference build and 1,283,408 against
-1,180,244 for the reduced training build. The build holds two unpack units, two reducers and
+synthesis, 679,876 against 608,408 for the reduced inference build and 1,283,374 against
+1,185,234 for the reduced training build. The build holds two unpack units, two reducers and
 two halves of the row path's lanes where the table lists one of each, and layout adds buffers
 and the clock tree. A unit alone also carries port buffers and timing repair that the build
 does not need. The row arbiters of a build with one port have a single input each and are only
@@ -322,7 +322,7 @@ registers' reset values. Both proofs now take under 30 s.
 
 Synthesis for layout estimates that two of the units above miss the clock under its derate, and
 their layouts meet it: the Adagrad control by 18 ps, inside the FP adder of its state update,
-and the unpack unit by 69 ps, from a lane's bias adder into its weight multiplier. The whole row
+and the unpack unit by 1 ps, from a lane's operand register into its dequantizing multiplier. The whole row
 path, whose control and lanes are laid out apart, was estimated at 16 ps short by ``make
 pnr-synth PNR_BUILD=train_reduced PNR_UNIT=train_update_row`` before the FP8 formats, and that
 run was not repeated, because its RTL has not changed since.
