@@ -406,16 +406,16 @@ table they give these results (``make signoff-gls SIGNOFF_TOP=cur_build_reduced`
      - one forward job, then one Adagrad backward job on the same table
      - pass, 6,302 cycles, no X on the 6,293 cycles after reset
 
-The runs took 40 s (reduced inference, both tests) and 73 s (reduced training) of wall time. The
-default builds have not been run at gate level.
+The runs took 36 s (reduced inference, both tests) and 100 s (reduced training) of wall time.
+The default builds have not been run at gate level, and no gate-level test has FP8 rows.
 
-Every routed unit netlist of both reduced builds but ``regs`` and ``train_regs`` is proved equal
-to its RTL by ``make pnr``, each in less than four minutes, so no unit has to be proved by its
-parts and no open tool stands in for the equivalence checker. The whole synthesized builds have
-not been proved equal to their RTL. Their last checks were made on an RTL before the cache's
-registers were added to the register block, and gave no answer within 2,901 s (``make signoff
-SIGNOFF_TOP=cur_build_reduced``) and 896 s (``make signoff SIGNOFF_TOP=cur_build_train_reduced
-EQ_BUDGET=2400``), where they were stopped.
+Every routed unit netlist of both reduced builds is proved equal to its RTL by ``make pnr``, each
+in less than four minutes, so no unit has to be proved by its parts and no open tool stands in
+for the equivalence checker. The whole synthesized builds have not been proved equal to their
+RTL. Their last checks were made on an RTL before the cache's registers were added to the
+register block, and gave no answer within 2,901 s (``make signoff SIGNOFF_TOP=cur_build_reduced``)
+and 896 s (``make signoff SIGNOFF_TOP=cur_build_train_reduced EQ_BUDGET=2400``), where they were
+stopped. They have not been repeated since the register block's wrappers were fixed.
 
 Design limits
 =============
