@@ -28,34 +28,43 @@ inner stages of synthesis, which the equivalence check takes as hints (see Netli
      - Latest path
      - Command
    * - Default inference
-     - 2,526,351
-     - 443,862
-     - met with 33 ps to spare
-     - weight copy of an unpack unit into its weight multiplier (``g_reducer[0].u_unpack``)
+     - 2,571,947
+     - 448,910
+     - missed by 52 ps
+     - the index unit's offset check (``u_idx.u_offs.c2_prev_q`` into its bag FIFO)
      - ``make synth``
    * - Default training
-     - 3,122,802
-     - 561,962
-     - met with 38 ps to spare
-     - inside an unpack lane's weight multiplier (``g_reducer[6].u_unpack.g_lane[13].u_weight``)
+     - 3,135,455
+     - 561,986
+     - met with 61 ps to spare
+     - a row path lane's rate multiplier (``u_update.u_row.g_lanes[1].u_lanes.g_lane[4].u_rate``)
      - ``make synth SYNTH_TOP=cur_build_train_default``
    * - Reduced inference
-     - 605,539
-     - 129,941
-     - met with 14 ps to spare
-     - the gather unit's low address half (``g_port[0].u_gather.s3_base_q`` to ``s4_low_q``)
+     - 608,408
+     - 129,947
+     - met with 0 ps to spare
+     - the post unit's reciprocal (``u_post.rem_q``)
      - ``make synth SYNTH_TOP=cur_build_reduced``
    * - Reduced training
-     - 1,188,383
-     - 260,144
-     - met with 0 ps to spare
-     - inside a row path lane's scale multiplier (``u_update.u_row.g_lanes[1].u_lanes.g_lane[3].u_scale``)
+     - 1,185,234
+     - 260,150
+     - met with 18 ps to spare
+     - the index unit's offset check (``u_idx.u_offs.c2_q`` into ``dead_seq_q``)
      - ``make synth SYNTH_TOP=cur_build_train_reduced``
 
-No synthesis warning is reported. The default training build took 20 min 56 s of wall time with
-a peak of 19 GB, the reduced inference build 2 min 48 s and the reduced training build 8 min 15 s.
-Three of the four latest paths lie in the first two stages of the FP multiplier, which is the
-first place to look when a build misses the clock.
+No synthesis warning is reported. The default training build took 19 min 10 s of wall time,
+the default inference build 6 min 10 s, the reduced inference build 1 min 50 s and the reduced
+training build 15 min 10 s, the last beside two layouts. The default training build peaked at
+about 19 GB of memory in an earlier run, so run it alone on a machine of 24 GB.
+
+The estimate moves by tens of picoseconds with changes elsewhere in the netlist. With the FP8
+formats the default inference build first missed by 100 ps in the unpack unit's line buffer,
+from the output buffer's count through the enable into the buffer's shift. The unpack unit now
+registers that enable (see Timing structure), and the worst path moved to the index unit's
+offset check, which met with 33 ps to spare in the release before. Subtracting the offsets'
+high halves a stage early takes that path out of the estimate, but the index unit's layout then
+missed WC setup by 71 ps and the training index unit's BC hold by 1.9 ps, so the change is not
+in the RTL. The miss of 52 ps is listed in the README's known issues.
 
 Timing structure
 ----------------
@@ -427,9 +436,9 @@ laid out, and their synthesized netlists have not been proved equal to the RTL (
 sign-off). The layouts with the thinnest margins are the index unit (WC setup +10.8 ps, after
 its hold margin of 20 ps) and the row path's control (WC hold +4.6 ps).
 
-The reduced training build meets the clock in synthesis with no margin, and the Adagrad control
-and the whole row path miss their unit estimates in the FP adder and multiplier that every unit
-shares. A faster adder and multiplier would cost the default inference build 88 ps in an unpack
+The default inference build misses the clock in synthesis by 52 ps and the reduced inference
+build meets it with no margin (see Synthesis). The Adagrad control and the whole row path miss
+their unit estimates in the FP adder and multiplier that every unit shares. A faster adder and multiplier would cost the default inference build 88 ps in an unpack
 unit's weight multiplier.
 
 A build with a cache adds four cycles to the idle latency even while the cache is disabled

@@ -203,7 +203,7 @@ These are limits of the design:
 
 - The default inference build misses the clock in synthesis by 52 ps (`make synth`), in the index unit's offset check (`u_idx.u_offs`, from `c2_prev_q` into its bag FIFO). With the FP8 formats its worst path moved into the unpack unit's line buffer (100 ps short), which the registered enable of unpack fixed. Subtracting the offsets' high halves a stage early removed the index path from the estimate, but the index unit's layout then missed WC setup by 71 ps and the training index unit's BC hold by 1.9 ps, so that change was taken back. The reduced inference build meets the clock with 0 ps to spare, and every unit of both reduced builds meets it after layout.
 
-- The reduced training build meets the clock in synthesis with no margin (0 ps), and the Adagrad control and the whole row path miss their unit estimates by 18 ps and 16 ps, in the FP adder and multiplier that every unit shares. Their layouts meet the clock, and faster FP units cost the default inference build 88 ps.
+- The reduced inference build meets the clock in synthesis with no margin (0 ps), and the Adagrad control and the whole row path miss their unit estimates by 18 ps and 16 ps, in the FP adder and multiplier that every unit shares. Their layouts meet the clock, and faster FP units cost the default inference build 88 ps.
 - The layouts with the thinnest margins are the index unit (WC setup +10.8 ps, after its hold margin of 20 ps) and the row path's control (WC hold +4.6 ps), because each unit is timed alone with port budgets on every port.
 - A build with a cache adds four cycles to the idle latency (32 against 28 cycles), even with the cache disabled, because every read and beat passes the cache's registers.
 - The cache's RREADY at a row port depends combinationally on RVALID and RID, through a 256-way select of flops. AXI allows it, and synthesis and the cache unit's layout met it within the port budgets, but it leaves a combinational path from the memory side's RID to its RREADY that the system around the block must time.
