@@ -167,10 +167,10 @@ figures are in Implementation, and the CI stage times and backward rates in Veri
 | Deliberate test bugs of `dv/mutants/planted.tsv`, outside CI | no target | 14 of 14 killed, each by the test named in its row | `make planted` |
 | Mutants of `dv/mutants/mutants.tsv` | no survivor, at most two waived | 47 killed, 2 proved equivalent, 1 waived, 0 survived, 0 with no verdict, of 50 rows | `make mutants` |
 | Run time of `.ci/run` on a fresh clone with an empty `HOME` | about 30 min on 8 cores, at most 100 min on 2 | 94 min 55 s on 2 cores (182 min of processor time) and 42 min 13 s on 6 cores (200 min), both 142 passed, 0 failed, run at the same time on disjoint cores of one machine, with no 8-core run | `taskset -c 0,1 /usr/bin/time -v bash .ci/run`, `taskset -c 2-7 /usr/bin/time -v bash .ci/run` |
-| Synthesis at 575 MHz, the four shipped builds of default and reduced size | the stated clock met | met: default inference with 33 ps to spare, default training 38 ps, reduced inference 14 ps, reduced training 0 ps | `make synth`, `make synth SYNTH_TOP=cur_build_<build>` |
-| Layout at 575 MHz unit by unit, both reduced builds, both corners, routed netlists equal to their RTL | every net routed, no router DRC violation, no negative slack, every proof complete | every unit routed with no violation and no negative slack, all proved but the two register blocks, whose proofs ended with no answer | `make pnr`, `make pnr-report` |
+| Synthesis at 575 MHz, the four shipped builds of default and reduced size | the stated clock met | default inference missed by 52 ps (a known issue); met: default training with 61 ps to spare, reduced inference 0 ps, reduced training 18 ps | `make synth`, `make synth SYNTH_TOP=cur_build_<build>` |
+| Layout at 575 MHz unit by unit, both reduced builds, both corners, routed netlists equal to their RTL | every net routed, no router DRC violation, no negative slack, every proof complete | every unit of both builds routed with no violation and no negative slack, and every routed netlist proved equal to its RTL; `make pnr-report` passes on both builds | `make pnr`, `make pnr PNR_BUILD=train_reduced`, `make pnr-report` |
 | Gate-level run from X of the synthesized reduced builds | the tests pass, every control output known after reset | pass: `gls_forward` and `gls_cache` on the reduced inference build, `gls_train` on the reduced training build, no X on any control output after reset | `make signoff-gls` |
-| Equivalence of netlist and RTL | each netlist proved equal to its RTL | every routed unit netlist proved but `regs` and `train_regs` (no answer), the whole builds not proved | `make pnr`, `make signoff` |
+| Equivalence of netlist and RTL | each netlist proved equal to its RTL | every routed unit netlist of both reduced builds proved, the whole builds not proved | `make pnr`, `make signoff` |
 
 ## Known issues
 
