@@ -454,6 +454,10 @@ as a whole. These are the limits of the testbench, the checkers and the scripts:
   ``cur_unpack`` stays at 86.7% of its branches under ``make coverage``, with nine such arms in
   the FP8 widening functions and four in the FP16 and integer ones. The FP8 cover points show
   every code class of both formats widened.
+- ``make lint`` and ``make elab`` read the shipped builds and not the unit wrappers of
+  ``syn/units``, so a wrapper that leaves a port of its unit open shows only as a warning of
+  synthesis and as an open point of the unit's equivalence proof. The register blocks' proofs
+  ran out of their budget that way until their cache ports were brought out.
 - ``dv/coverage/runs.txt`` was selected before the FP8 formats, and ``fp8_code_classes`` was
   added to it by hand for the FP8 cover points. A full coverage run and a new selection have not
   been made since.
