@@ -115,24 +115,11 @@ build is synthesized from ``syn/units/cur_unit_cache_default.sv`` and is not lai
 figure is from the cache's last RTL change, and the reduced build's from the layout runs of
 this release.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: Cache, Cells, Registers, "Clock of 1,739 ps", Command
 
-   * - Cache
-     - Cells
-     - Registers
-     - Clock of 1,739 ps
-     - Command
-   * - Reduced build, 256 lines
-     - 126,494
-     - 38,025
-     - met with 7 ps to spare
-     - ``make pnr-synth PNR_UNIT=cache``
-   * - Default build, 1,024 lines
-     - 75,761
-     - 14,644
-     - met with 37 ps to spare
-     - ``make pnr-synth PNR_UNIT=cache_default``
+   "Reduced build, 256 lines", "126,494", "38,025", met with 7 ps to spare, ``make pnr-synth PNR_UNIT=cache``
+   "Default build, 1,024 lines", "75,761", "14,644", met with 37 ps to spare, ``make pnr-synth PNR_UNIT=cache_default``
 
 Layout
 ======

@@ -194,54 +194,17 @@ requirements, and both tests are listed in ``dv/tests/known_issues.txt``. The fi
 ``make test TEST_ARGS="--no-unit --only bwd_rate_sgd --only bwd_rate_adagrad"``, in updates per
 10^6 cycles, with the cache in its reset state (disabled).
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Optimizer, table, D", "Bound, set by", "Sum, share of bound", "Weighted sum, share of bound", Limit below the bound
 
-   * - Optimizer, table, D
-     - Bound, set by
-     - Sum, share of bound
-     - Weighted sum, share of bound
-     - Limit below the bound
-   * - SGD, FP32, 64
-     - 245,210, row-port beats
-     - 248,484, 101.3%
-     - 248,484, 101.3%
-     - none
-   * - SGD, FP32, 1,024
-     - 15,380, row-port beats
-     - 15,625, 101.6%
-     - 15,625, 101.6%
-     - none
-   * - SGD, BF16, 64
-     - 320,000, hazard entries
-     - 248,887, 77.8%
-     - 248,887, 77.8%
-     - row path, 16 elements a cycle
-   * - SGD, BF16, 1,024
-     - 30,288, row-port beats
-     - 15,625, 51.6%
-     - 15,625, 51.6%
-     - row path, 16 elements a cycle
-   * - Adagrad, FP32, 64
-     - 160,000, write commands
-     - 153,404, 95.9%
-     - 62,474, 39.0%
-     - sum of squares, 4 elements a cycle (weighted sum)
-   * - Adagrad, FP32, 1,024
-     - 15,147, row-port beats
-     - 15,625, 103.2%
-     - 3,906, 25.8%
-     - sum of squares, 4 elements a cycle (weighted sum)
-   * - Adagrad, BF16, 64
-     - 160,000, write commands
-     - 165,367, 103.4%
-     - 62,480, 39.1%
-     - sum of squares, 4 elements a cycle (weighted sum)
-   * - Adagrad, BF16, 1,024
-     - 29,398, row-port beats
-     - 15,625, 53.1%
-     - 3,906, 13.3%
-     - row path, 16 elements a cycle (sum), sum of squares (weighted sum)
+   "SGD, FP32, 64", "245,210, row-port beats", "248,484, 101.3%", "248,484, 101.3%", none
+   "SGD, FP32, 1,024", "15,380, row-port beats", "15,625, 101.6%", "15,625, 101.6%", none
+   "SGD, BF16, 64", "320,000, hazard entries", "248,887, 77.8%", "248,887, 77.8%", "row path, 16 elements a cycle"
+   "SGD, BF16, 1,024", "30,288, row-port beats", "15,625, 51.6%", "15,625, 51.6%", "row path, 16 elements a cycle"
+   "Adagrad, FP32, 64", "160,000, write commands", "153,404, 95.9%", "62,474, 39.0%", "sum of squares, 4 elements a cycle (weighted sum)"
+   "Adagrad, FP32, 1,024", "15,147, row-port beats", "15,625, 103.2%", "3,906, 25.8%", "sum of squares, 4 elements a cycle (weighted sum)"
+   "Adagrad, BF16, 64", "160,000, write commands", "165,367, 103.4%", "62,480, 39.1%", "sum of squares, 4 elements a cycle (weighted sum)"
+   "Adagrad, BF16, 1,024", "29,398, row-port beats", "15,625, 53.1%", "3,906, 13.3%", "row path, 16 elements a cycle (sum), sum of squares (weighted sum)"
 
 The last column names the unit inside the block that sets the rate, as worked out from the
 update unit's widths and queue depths. The row path takes 16 elements a cycle, so a BF16 update
@@ -322,33 +285,16 @@ disjoint cores of one machine, so each shared the memory and the disk with the o
 longer than it would alone. Each stage's time is the wall time at which it ended, from the start
 of the run.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: Stage, 6 cores (``taskset -c 2-7 /usr/bin/time -v bash .ci/run``), "2 cores (``taskset -c 0,1 /usr/bin/time -v bash .ci/run``)"
 
-   * - Stage
-     - 6 cores (``taskset -c 2-7 /usr/bin/time -v bash .ci/run``)
-     - 2 cores (``taskset -c 0,1 /usr/bin/time -v bash .ci/run``)
-   * - lint
-     - 413 s
-     - 3,121 s
-   * - elab
-     - 479 s
-     - 3,162 s
-   * - mutants
-     - 809 s
-     - 2,852 s
-   * - coverage
-     - 1,793 s
-     - 2,071 s
-   * - formal
-     - 2,229 s (3,095 s of processor time)
-     - 3,533 s (2,975 s of processor time)
-   * - test
-     - 2,514 s
-     - 5,677 s, with one job from 3,162 s and two from 3,533 s
-   * - Whole run
-     - 42 min 13 s, 200 min of processor time, 142 passed, 0 failed
-     - 94 min 55 s, 182 min of processor time, 142 passed, 0 failed
+   lint, 413 s, "3,121 s"
+   elab, 479 s, "3,162 s"
+   mutants, 809 s, "2,852 s"
+   coverage, "1,793 s", "2,071 s"
+   formal, "2,229 s (3,095 s of processor time)", "3,533 s (2,975 s of processor time)"
+   test, "2,514 s", "5,677 s, with one job from 3,162 s and two from 3,533 s"
+   Whole run, "42 min 13 s, 200 min of processor time, 142 passed, 0 failed", "94 min 55 s, 182 min of processor time, 142 passed, 0 failed"
 
 Coverage
 ========
@@ -376,25 +322,12 @@ The inference model's C++ is compiled at -Og (``COV_OPT``), which takes 348 s ag
 ``build/cov/missed.txt``, with a summary for each variant beside them. These figures are from the
 coverage stage of the 2-core CI run:
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: Runs, Lines, Branches, Cover points
 
-   * - Runs
-     - Lines
-     - Branches
-     - Cover points
-   * - Merged, 44 runs
-     - 99.2% (5,032 of 5,072)
-     - 98.6% (1,890 of 1,916)
-     - 185 of 185
-   * - Inference, 31 runs
-     - 98.9%
-     - 97.2%
-     - 153 of 160
-   * - Training, 13 runs
-     - 96.8%
-     - 95.5%
-     - 50 of 66
+   "Merged, 44 runs", "99.2% (5,032 of 5,072)", "98.6% (1,890 of 1,916)", 185 of 185
+   "Inference, 31 runs", 98.9%, 97.2%, 153 of 160
+   "Training, 13 runs", 96.8%, 95.5%, 50 of 66
 
 Formal proofs and models
 ========================
