@@ -300,12 +300,12 @@ Coverage
 ========
 
 ``make coverage`` builds the default and training builds under Verilator with coverage, runs
-the 44 top-level runs of ``dv/coverage/runs.txt`` on them, and merges the data. It fails if a run
+the 45 top-level runs of ``dv/coverage/runs.txt`` on them, and merges the data. It fails if a run
 fails or writes no data, if line or branch coverage of the RTL falls below 90%, or if a cover
 point of the test plan is missed. The cover points are in ``dv/coverage/cover.sv``,
 ``cover_train.sv``, ``cover_cache.sv`` and ``cover_cache_internal.sv``.
 
-``dv/coverage/select.py`` picked the 44 runs from the data of all 149 runs on the default,
+``dv/coverage/select.py`` picked 44 of the runs from the data of all 149 runs on the default,
 reduced and training builds (``make coverage COV_ALL=1``) as a cheap set that hits every one of
 the 7,096 lines, branches and cover points that those runs hit. The header of ``runs.txt`` names
 the command that wrote it, and you should write it again after adding tests.
@@ -325,9 +325,9 @@ coverage stage of the 2-core CI run:
 .. csv-table::
    :header: Runs, Lines, Branches, Cover points
 
-   "Merged, 44 runs", "99.2% (5,032 of 5,072)", "98.6% (1,890 of 1,916)", 185 of 185
-   "Inference, 31 runs", 98.9%, 97.2%, 153 of 160
-   "Training, 13 runs", 96.8%, 95.5%, 50 of 66
+   "Merged, 45 runs", "99.2% (5,054 of 5,096)", "98.2% (1,903 of 1,938)", 203 of 203
+   "Inference, 32 runs", "99.0% (3,393 of 3,428)", "96.6% (1,237 of 1,280)", 171 of 178
+   "Training, 13 runs", "96.5% (4,874 of 5,052)", "94.5% (1,820 of 1,926)", 50 of 66
 
 Formal proofs and models
 ========================

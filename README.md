@@ -159,13 +159,13 @@ figures are in Implementation, and the CI stage times and backward rates in Veri
 | Pin window over three quarters of the cache under a uniform stream | no memory read of a window line after its row is filled | none of 2,100 (default) and 192 (reduced build) pinned lines read again | `cache_pin_window` |
 | One bag of 2^24 indices at C = 16 (2^20 chunks) through the merge unit | completes, exact | 4,719,089 cycles | `make deep-bag` |
 | One bag of 2^24 indices at C = 4,096 through the smallest build, fixed 100-cycle memory | completes, exact | 55,575,078 cycles (66 minutes of simulation) | `make deep-bag-top` |
-| Line and branch coverage of the RTL, the 44 runs of `dv/coverage/runs.txt` on the default and training builds | 90% each, every exclusion with a reason, and the test plan's cover points | 99.2% of lines, 98.6% of branches, 185 of 185 cover points, none waived | `make coverage` |
+| Line and branch coverage of the RTL, the 45 runs of `dv/coverage/runs.txt` on the default and training builds | 90% each, every exclusion with a reason, and the test plan's cover points | 99.2% of lines, 98.2% of branches, 203 of 203 cover points, none waived | `make coverage` |
 | Lint, Verilator `-Wall` and slang, 15 builds | pass, every waiver with a reason | pass, 30 runs | `make lint` |
 | Latches, loops, undriven and multiply driven nets, 15 builds | none unintended | pass, 15 builds | `make elab` |
 | Unit and top-level tests | pass, apart from the listed known issues | 137 passed, 0 failed, and the 4 listed known issues `cache_hot_zipf`, `bwd_rate_sgd`, `bwd_queue_fill` and `bwd_rate_adagrad` failed | `make test` |
-| Formal proofs, bounded | pass, with each depth stated | 25 of 25 tasks passed at depths of 9 to 20 cycles | `make formal` |
+| Formal proofs, bounded | pass, with each depth stated | 25 of 25 tasks passed at depths of 9 to 20 cycles, 2,655 s of processor time | `make formal` |
 | Deliberate test bugs of `dv/mutants/planted.tsv`, outside CI | no target | 14 of 14 killed, each by the test named in its row | `make planted` |
-| Mutants of `dv/mutants/mutants.tsv` | no survivor, at most two waived | 47 killed, 2 proved equivalent, 1 waived, 0 survived, 0 with no verdict, of 50 rows | `make mutants` |
+| Mutants of `dv/mutants/mutants.tsv` | no survivor, at most two waived | 51 killed, 2 proved equivalent, 1 waived, 0 survived, 0 with no verdict, of 54 rows | `make mutants` |
 | Run time of `.ci/run` on a fresh clone with an empty `HOME` | about 30 min on 8 cores, at most 100 min on 2 | 94 min 55 s on 2 cores (182 min of processor time) and 42 min 13 s on 6 cores (200 min), both 142 passed, 0 failed, run at the same time on disjoint cores of one machine, with no 8-core run | `taskset -c 0,1 /usr/bin/time -v bash .ci/run`, `taskset -c 2-7 /usr/bin/time -v bash .ci/run` |
 | Synthesis at 575 MHz, the four shipped builds of default and reduced size | the stated clock met | default inference missed by 52 ps (a known issue); met: default training with 61 ps to spare, reduced inference 0 ps, reduced training 18 ps | `make synth`, `make synth SYNTH_TOP=cur_build_<build>` |
 | Layout at 575 MHz unit by unit, both reduced builds, both corners, routed netlists equal to their RTL | every net routed, no router DRC violation, no negative slack, every proof complete | every unit of both builds routed with no violation and no negative slack, and every routed netlist proved equal to its RTL; `make pnr-report` passes on both builds | `make pnr`, `make pnr PNR_BUILD=train_reduced`, `make pnr-report` |
