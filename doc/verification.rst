@@ -280,21 +280,20 @@ runs start longest first by ``dv/tests/run_times.txt``, and the mutants by
 much, the first with ``dv/run_tests.py --times-from-log build/ci/test.log`` and the second with
 ``MUTANT_TIMES_FROM=build/ci/mutants.log bash dv/mutants/run.sh``.
 
-The two runs of the table were made at the same time on fresh clones with an empty ``HOME``, on
-disjoint cores of one machine, so each shared the memory and the disk with the other and took
-longer than it would alone. Each stage's time is the wall time at which it ended, from the start
-of the run.
+The run of the table was made alone on a fresh clone with an empty ``HOME``, pinned to two cores
+with ``taskset -c 0,1 /usr/bin/time -v bash .ci/run``. Each stage's time is the wall time at which
+it ended, counted from the start of the stages.
 
 .. csv-table::
-   :header: Stage, 6 cores (``taskset -c 2-7 /usr/bin/time -v bash .ci/run``), "2 cores (``taskset -c 0,1 /usr/bin/time -v bash .ci/run``)"
+   :header: Stage, Ended at, Processor time
 
-   lint, 413 s, "3,121 s"
-   elab, 479 s, "3,162 s"
-   mutants, 809 s, "2,852 s"
-   coverage, "1,793 s", "2,071 s"
-   formal, "2,229 s (3,095 s of processor time)", "3,533 s (2,975 s of processor time)"
-   test, "2,514 s", "5,677 s, with one job from 3,162 s and two from 3,533 s"
-   Whole run, "42 min 13 s, 200 min of processor time, 142 passed, 0 failed", "94 min 55 s, 182 min of processor time, 142 passed, 0 failed"
+   coverage, "1,722 s", "about 1,700 s (one job)"
+   mutants, "2,771 s", "885 s in the mutants' test runs"
+   formal, "2,873 s", "2,655 s"
+   elab, "2,924 s", 51 s wall
+   lint, "3,069 s", 298 s wall
+   test, "5,879 s", "5,577 s in 244 runs, with one job from 2,924 s and two from 3,069 s"
+   Whole run, "98 min 12 s", "193 min (11,310 s user, 287 s system), 155 passed, 0 failed"
 
 Coverage
 ========
