@@ -21,6 +21,7 @@ def _case_module(name):
 
 
 cache = _case_module("cache")
+targets = _case_module("targets")
 
 
 def _bad_format(job):
@@ -201,14 +202,8 @@ def rate_e4m3(s):
     """The target 1 workload with E4M3 rows of one beat: rows a cycle against the reducers' bound
     of eight reducers of 16 lanes taking a row of D = 64 every 4 cycles each."""
     cfg = BUILDS[s.build]
-    dim = 64
-    rows = 16384
-    bound = 1000 * cfg["reducers"] * cfg["lanes"] // dim
-    s.memory_timing(400, 400, 0, 0, 0)
-    s.tready(100)
-    s.setup_ring(0, desc_size=2, cpl_size=2)
-    job = s.job(bags=random_bags(s.rng, 400, 1, 160, rows), dim=dim, rows=rows, row_fmt=m.ROW_E4M3,
-                log2_chunk=4)
+    job = targets.target1_job(s, m.ROW_E4M3)
+    bound = 1000 * cfg["reducers"] * cfg["lanes"] // job.dim
     assert m.row_beats(job) == len(job.flat)
     s.metrics["beat_rate_milli"] = dict(label=f"rows per 1,000 cycles (one beat a row), bound {bound}",
                                         op=">=", limit=9 * bound // 10, unit="rows")

@@ -35,13 +35,18 @@ def idle_latency(s):
     s.check_stream_done()
 
 
-def beat_slots(s):
+def target1_job(s, row_fmt):
+    """The target 1 workload on ring 0: fixed 400-cycle memory, bags of 1 to 160, D = 64, C = 16."""
     s.memory_timing(400, 400, 0, 0, 0)
     s.tready(100)
     rows = 16384
     s.setup_ring(0, desc_size=2, cpl_size=2)
-    job = s.job(bags=random_bags(s.rng, 400, 1, 160, rows), dim=64, rows=rows, row_fmt=m.ROW_FP16,
-                log2_chunk=4)
+    return s.job(bags=random_bags(s.rng, 400, 1, 160, rows), dim=64, rows=rows, row_fmt=row_fmt,
+                 log2_chunk=4)
+
+
+def beat_slots(s):
+    job = target1_job(s, m.ROW_FP16)
     s.metrics["beat_slot_pct"] = dict(label="read-port beat slots carrying data", op=">=", limit=90,
                                       unit="%")
     s.submit(0, [job])
