@@ -17,7 +17,7 @@ include tools/signoff.mk
 MUTANT_UNITS ?= regs idx split gather rob reduce arith merge post out update cache
 
 .PHONY: all lint lint-verilator lint-slang test elab coverage formal deep-bag deep-bag-top mutants planted model synth \
-        pnr pnr-unit pnr-synth pnr-layout pnr-flow pnr-eq pnr-report signoff signoff-eq signoff-gls print-sim print-tools clean
+        lint-units elab-units pnr pnr-unit pnr-synth pnr-layout pnr-flow pnr-eq pnr-report signoff signoff-eq signoff-gls print-sim print-tools clean
 
 all: lint test elab
 
@@ -34,16 +34,17 @@ CHECK_JOBS ?= $(shell n=$$(nproc); [ $$n -gt 4 ] && n=4; echo $$n)
 
 # Both linters on one build per job, so that each build is read once per stage
 lint:
-	@$(MAKE) -s -j$(CHECK_JOBS) $(addprefix lint-build-,$(ALL_BUILDS))
+	@$(MAKE) -s -j$(CHECK_JOBS) $(addprefix lint-build-,$(ALL_BUILDS)) $(addprefix lint-units-,$(UNIT_GROUPS))
 
 lint-build-%:
 	@$(MAKE) -s lint-verilator-$* lint-slang-$*
 
 lint-verilator:
-	@$(MAKE) -s -j$(CHECK_JOBS) $(addprefix lint-verilator-,$(ALL_BUILDS))
+	@$(MAKE) -s -j$(CHECK_JOBS) $(addprefix lint-verilator-,$(ALL_BUILDS)) \
+	  $(addprefix lint-verilator-units-,$(UNIT_GROUPS))
 
 lint-slang:
-	@$(MAKE) -s -j$(CHECK_JOBS) $(addprefix lint-slang-,$(ALL_BUILDS))
+	@$(MAKE) -s -j$(CHECK_JOBS) $(addprefix lint-slang-,$(ALL_BUILDS)) $(addprefix lint-slang-units-,$(UNIT_GROUPS))
 
 # Lint at -O0, because Verilator's lint still converts the whole design to C++, and the
 # optimizations it then skips raise no warning but took about half of its time
@@ -56,19 +57,65 @@ lint-slang-%:
 	@echo "lint: slang $*"
 	@slang --quiet --top cur_build_$* -f $(call build_f,$*) syn/builds/cur_build_$*.sv
 
+# Unit wrappers of the reduced builds, grouped by the file list that layout reads them with.
+# The units that the training build shares with the inference build are read once, in the first.
+UNIT_GROUPS        := reduced train_reduced
+UNITS_reduced       = $(sort $(filter-out train_%,$(PNR_UNITS_reduced) $(PNR_UNITS_train_reduced)))
+UNITS_train_reduced = $(filter train_%,$(PNR_UNITS_train_reduced))
+UNITS               = $(foreach group,$(UNIT_GROUPS),$(UNITS_$(group)))
+unit_files          = $(patsubst %,syn/units/cur_unit_%.sv,$(UNITS_$(1)))
+
+lint-units:
+	@$(MAKE) -s -j$(CHECK_JOBS) $(addprefix lint-units-,$(UNIT_GROUPS))
+
+lint-units-%:
+	@$(MAKE) -s lint-verilator-units-$* lint-slang-units-$*
+
+# Read every wrapper of a group in one run, under a generated top that leaves their ports open,
+# because Verilator takes a single top. Open pins and undriven outputs are still reported in the
+# wrapper, and a package parameter counts as unused only if no unit of the group reads it.
+lint-verilator-units-%:
+	@echo "lint: verilator units of $*"
+	@mkdir -p $(BUILD)/lint
+	@{ echo 'module cur_units_$*;'; \
+	   $(foreach unit,$(UNITS_$*),echo '  cur_unit_$(unit) u_$(unit) ();';) \
+	   echo 'endmodule'; } > $(BUILD)/lint/cur_units_$*.sv
+	@verilator --lint-only -Wall -O0 --top-module cur_units_$* rtl/lint/waivers.vlt \
+	  -f $(call build_f,$*) $(call unit_files,$*) $(BUILD)/lint/cur_units_$*.sv
+
+# slang takes each wrapper as a top. Its warnings fail here, with undriven outputs and unread
+# inputs turned on.
+lint-slang-units-%:
+	@echo "lint: slang units of $*"
+	@slang --quiet -Werror -Wundriven-port -Wunused-port $(foreach unit,$(UNITS_$*),--top cur_unit_$(unit)) \
+	  -f $(call build_f,$*) $(call unit_files,$*)
+
 # Self-checking unit and top-level tests
 test: $(PY)
 	CUR_SIM='$(SIM_CMD)' CUR_SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' $(PY) dv/run_tests.py $(TEST_ARGS)
 
 # Elaboration checks: latches, loops, undriven and multiply driven nets
 elab:
-	@$(MAKE) -s -j$(CHECK_JOBS) $(addprefix elab-,$(ALL_BUILDS))
+	@$(MAKE) -s -j$(CHECK_JOBS) $(addprefix elab-,$(ALL_BUILDS)) $(addprefix elab-unit-,$(UNITS))
 
 elab-%:
 	@echo "elab: $*"
 	@mkdir -p $(BUILD)
 	@$(ELAB_CMD) --top cur_build_$* -f $(call build_f,$*) syn/builds/cur_build_$*.sv > $(BUILD)/elab_$*.log 2>&1 \
 	  || { cat $(BUILD)/elab_$*.log; exit 1; }
+
+# Each wrapper has a run of its own (see ELAB_CMD)
+elab-units:
+	@$(MAKE) -s -j$(CHECK_JOBS) $(addprefix elab-unit-,$(UNITS))
+
+elab-units-%:
+	@$(MAKE) -s -j$(CHECK_JOBS) $(addprefix elab-unit-,$(UNITS_$*))
+
+elab-unit-%:
+	@echo "elab: unit $*"
+	@mkdir -p $(BUILD)
+	@$(ELAB_CMD) --top cur_unit_$* -f $(call build_f,$*) syn/units/cur_unit_$*.sv > $(BUILD)/elab_unit_$*.log 2>&1 \
+	  || { cat $(BUILD)/elab_unit_$*.log; exit 1; }
 
 # Line, branch and cover point coverage of the top-level tests
 coverage: $(PY)
