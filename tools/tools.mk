@@ -10,7 +10,8 @@ SIM_CMD  ?= poppy sim -f {files} --top {top} {defines} {plusargs} --seed {seed} 
 # Extra simulator options for a run from a random two-state initial state of the design
 SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module {dut}
 
-# Elaboration check on the RTL
+# Elaboration check on the RTL. gatesyn lint elaborates every --top it is given but checks the
+# drivers and loops of the first alone, so each unit wrapper is checked in a run of its own.
 ELAB_CMD ?= gatesyn lint --rules chip --no-latches
 
 # Synthesis, layout and equivalence
