@@ -227,8 +227,13 @@ Running the checks
 Each stage has its own make target, which the README lists under Running the checks, and CI
 runs six of them (see Continuous integration). ``make lint`` runs Verilator ``-Wall`` and slang
 on each of the 15 shipped builds, with every waiver and its reason in ``rtl/lint/waivers.vlt``.
-``make elab`` checks each build for latches, loops, and undriven and multiply driven nets, and
-leaves its log in ``build/elab_<build>.log``. ``make formal`` takes ``FORMAL_JOBS``, the tasks at
+It also reads the unit wrappers in ``syn/units`` that layout takes for the reduced and reduced
+training builds, in two groups by file list, and there slang fails on any warning, with undriven
+outputs and unread inputs turned on. ``make elab`` checks each build and each of these wrappers
+for latches, loops, and undriven and multiply driven nets, and leaves its log in
+``build/elab_<build>.log`` or ``build/elab_unit_<unit>.log``. You can run the wrappers' part alone
+with ``make lint-units`` and ``make elab-units``, one group with ``make lint-units-train_reduced``
+and one wrapper with ``make elab-unit-rob``. ``make formal`` takes ``FORMAL_JOBS``, the tasks at
 a time, and ``FORMAL_TASKS``, the tasks to run (for example ``"cache_small:fill
 merge_order:cover"``). ``make mutants`` takes ``MUTANT_JOBS`` and ``MUTANT_UNITS``, the units
 whose mutants run, and ``make planted`` takes ``PLANTED_IDS``. ``make planted``, the deep-bag
@@ -386,10 +391,10 @@ as a whole. These are the limits of the testbench, the checkers and the scripts:
   ``cur_unpack`` stays at 86.7% of its branches under ``make coverage``, with nine such arms in
   the FP8 widening functions and four in the FP16 and integer ones. The FP8 cover points show
   every code class of both formats widened.
-- ``make lint`` and ``make elab`` read the shipped builds and not the unit wrappers of
-  ``syn/units``, so a wrapper that leaves a port of its unit open shows only as a warning of
-  synthesis and as an open point of the unit's equivalence proof. The register blocks' proofs
-  ran out of their budget that way until their cache ports were brought out.
+- ``make lint`` and ``make elab`` read only the wrappers that the unit lists of the two reduced
+  builds name. ``cur_unit_cache_default``, ``cur_unit_train_update`` and
+  ``cur_unit_train_update_row`` are synthesized but not checked. On the shipped builds slang's
+  warnings are printed and do not fail the check.
 - ``dv/coverage/runs.txt`` was selected before the FP8 formats, and ``fp8_code_classes`` was
   added to it by hand for the FP8 cover points. A full coverage run and a new selection have not
   been made since.
