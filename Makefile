@@ -53,9 +53,10 @@ lint-verilator-%:
 	@verilator --lint-only -Wall -O0 --top-module cur_build_$* rtl/lint/waivers.vlt \
 	  -f $(call build_f,$*) syn/builds/cur_build_$*.sv
 
+# slang fails on any warning, as the wrappers' run does
 lint-slang-%:
 	@echo "lint: slang $*"
-	@slang --quiet --top cur_build_$* -f $(call build_f,$*) syn/builds/cur_build_$*.sv
+	@slang --quiet -Werror --top cur_build_$* -f $(call build_f,$*) syn/builds/cur_build_$*.sv
 
 # Unit wrappers of the reduced builds, grouped by the file list that layout reads them with.
 # The units that the training build shares with the inference build are read once, in the first.
