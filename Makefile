@@ -58,11 +58,12 @@ lint-slang-%:
 	@echo "lint: slang $*"
 	@slang --quiet -Werror --top cur_build_$* -f $(call build_f,$*) syn/builds/cur_build_$*.sv
 
-# Unit wrappers of the reduced builds, grouped by the file list that layout reads them with.
-# The units that the training build shares with the inference build are read once, in the first.
+# Unit wrappers of the reduced builds, grouped by the file list that layout reads them with,
+# and the three wrappers that no unit list names. The units that the training build shares with
+# the inference build are read once, in the first.
 UNIT_GROUPS        := reduced train_reduced
-UNITS_reduced       = $(sort $(filter-out train_%,$(PNR_UNITS_reduced) $(PNR_UNITS_train_reduced)))
-UNITS_train_reduced = $(filter train_%,$(PNR_UNITS_train_reduced))
+UNITS_reduced       = $(sort $(filter-out train_%,$(PNR_UNITS_reduced) $(PNR_UNITS_train_reduced)) cache_default)
+UNITS_train_reduced = $(filter train_%,$(PNR_UNITS_train_reduced)) train_update train_update_row
 UNITS               = $(foreach group,$(UNIT_GROUPS),$(UNITS_$(group)))
 unit_files          = $(patsubst %,syn/units/cur_unit_%.sv,$(UNITS_$(1)))
 

@@ -228,8 +228,9 @@ Each stage has its own make target, which the README lists under Running the che
 runs six of them (see Continuous integration). ``make lint`` runs Verilator ``-Wall`` and slang
 on each of the 15 shipped builds, with every waiver and its reason in ``rtl/lint/waivers.vlt``.
 It also reads the unit wrappers in ``syn/units`` that layout takes for the reduced and reduced
-training builds, in two groups by file list, and there slang fails on any warning, with undriven
-outputs and unread inputs turned on. ``make elab`` checks each build and each of these wrappers
+training builds and the three wrappers that no unit list names, in two groups by file list.
+slang fails on any warning, and on the wrappers it also reports undriven outputs and unread
+inputs. ``make elab`` checks each build and each of these wrappers
 for latches, loops, and undriven and multiply driven nets, and leaves its log in
 ``build/elab_<build>.log`` or ``build/elab_unit_<unit>.log``. You can run the wrappers' part alone
 with ``make lint-units`` and ``make elab-units``, one group with ``make lint-units-train_reduced``
@@ -391,10 +392,6 @@ as a whole. These are the limits of the testbench, the checkers and the scripts:
   ``cur_unpack`` stays at 86.7% of its branches under ``make coverage``, with nine such arms in
   the FP8 widening functions and four in the FP16 and integer ones. The FP8 cover points show
   every code class of both formats widened.
-- ``make lint`` and ``make elab`` read only the wrappers that the unit lists of the two reduced
-  builds name. ``cur_unit_cache_default``, ``cur_unit_train_update`` and
-  ``cur_unit_train_update_row`` are synthesized but not checked. On the shipped builds slang's
-  warnings are printed and do not fail the check.
 - ``dv/coverage/runs.txt`` was selected before the FP8 formats, and ``fp8_code_classes`` was
   added to it by hand for the FP8 cover points. A full coverage run and a new selection have not
   been made since.
