@@ -13,16 +13,17 @@ work=$root/${MUTANT_WORK:-build/mutants}
 python=$root/build/venv/bin/python
 times=${MUTANT_TIMES:-${table%.tsv}_times.txt}
 
-# Write the start order from the kill times of a mutants log, and stop
+# Write the start order from the kill and proof times of a mutants log, and stop
 if [ -n "${MUTANT_TIMES_FROM:-}" ]; then
   {
-    echo "# Seconds from start to kill of each mutant in a full run, longest first; the rows start in this order."
+    echo "# Seconds from start to kill or proof of each mutant in a full run, longest first; the rows start in this order."
     echo "# Written by MUTANT_TIMES_FROM=$MUTANT_TIMES_FROM bash dv/mutants/run.sh"
-    sed -n -E 's/^([a-z0-9]+): killed [^ ]+ [^ ]+ by [^ ]+ \(([0-9]+) s\).*$/\2 \1/p' "$MUTANT_TIMES_FROM" | sort -k1,1nr -k2,2 |
+    sed -n -E -e 's/^([a-z0-9]+): killed [^ ]+ [^ ]+ by [^ ]+ \(([0-9]+) s\).*$/\2 \1/p' \
+      -e 's/^([a-z0-9]+): proved equivalent \(([0-9]+) s\)$/\2 \1/p' "$MUTANT_TIMES_FROM" | sort -k1,1nr -k2,2 |
       awk '{ print $2, $1 }'
   } > "$times"
   rows=$(grep -vc '^#' "$times")
-  echo "mutants: $rows kill times written to $times"
+  echo "mutants: $rows times written to $times"
   [ "$rows" -gt 0 ]
   exit
 fi
@@ -179,17 +180,34 @@ run_one() {
 
   # Stop the test at the first check of the testbench that fails, which is already a kill.
   # Timeout leads a process group of its own, which holds the test script and its simulations.
-  local kill_line="" stranded=0
+  # The logs are read every 2 s, and sooner after a run marks a failure line: 0.1 s after the
+  # mark, then at doubling gaps, because a line still being written is read only two lines later.
+  local kill_line="" stranded=0 nap marks=() seen=0 tick=0 next=0 step=20
+  exec {nap}<> <(:)
   while kill -0 "$test_pid" 2> /dev/null; do
-    stranded=$(stranded_cpu "$test_pid")
-    kill_line=$(first_kill "$copy")
-    if [ -n "$kill_line" ]; then
-      stranded=$(stranded_cpu "$test_pid")
-      kill -TERM -- "-$test_pid" 2> /dev/null
-      break
+    marks=("$copy"/sims/run.*/failed)
+    [ -e "${marks[0]}" ] || marks=()
+    if [ "${#marks[@]}" -gt "$seen" ]; then
+      seen=${#marks[@]}
+      step=1
+      next=$((tick + 1))
     fi
-    sleep 2
+    if [ "$tick" -ge "$next" ]; then
+      [ "$step" -ge 20 ] && stranded=$(stranded_cpu "$test_pid")
+      kill_line=$(first_kill "$copy")
+      if [ -n "$kill_line" ]; then
+        stranded=$(stranded_cpu "$test_pid")
+        kill -TERM -- "-$test_pid" 2> /dev/null
+        break
+      fi
+      next=$((tick + step))
+      [ "$step" -lt 20 ] && step=$((step * 2))
+      [ "$step" -gt 20 ] && step=20
+    fi
+    read -r -t 0.1 -u "$nap"
+    tick=$((tick + 1))
   done
+  exec {nap}<&-
   wait "$test_pid"
   local status=$?
 
@@ -253,10 +271,10 @@ run_one() {
 
 # Prove an equivalent mutant equal to the original
 run_equiv() {
-  local id=$1
+  local id=$1 start=$SECONDS
   if bash dv/mutants/equiv.sh "$id" > "$work/results/$id.log" 2>&1; then
     echo "equivalent" > "$work/results/$id"
-    echo "$id: proved equivalent"
+    echo "$id: proved equivalent ($((SECONDS - start)) s)"
   else
     echo "survived" > "$work/results/$id"
     echo "$id: SURVIVED (equivalence not proved, see $work/results/$id.log)"
