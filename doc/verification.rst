@@ -367,6 +367,32 @@ the outcome of each simulation and the first 5,000 lines of each failing simulat
 kept in ``build/mutants/results``. Tools, Mutants, gives the forms of failure line that are read
 and the settings of the proof.
 
+The script reads the simulation logs every 2 s, and also 0.1 s after a simulation has marked a
+failure line, then at doubling gaps until the kill has been read. A killed test therefore stops
+within a fraction of a second of its kill. The rows start longest first by
+``dv/mutants/mutants_times.txt``, which gives each row's seconds to its kill or proof.
+
+The largest share of the stage's processor time goes to the few tests that run to their cycle
+watchdog. The simulator builds its image as the run goes, so a test killed early builds only part
+of it. These figures were measured with ``MUTANT_JOBS=1`` on one core of a loaded machine, and
+they vary by about 10% from run to run. The whole stage counts every process, also the
+simulations that lose their parent when a test is stopped at its kill:
+
+.. csv-table::
+   :header: Part, Processor time
+
+   Copy of the tree and the fault, under 0.1 s a mutant
+   Build check of each variant, about 0.4 s a mutant
+   "Test runs up to the kill, image builds included", "181 s, 75 s of it in m56, m49 and m07"
+   Proof of m02, "5.7 s synthesis, 15.5 s equivalence checker, 3.2 s Yosys"
+   Proof of m20, "3.4 s synthesis, 8.2 s equivalence checker, 0.7 s Yosys"
+   Whole stage, "266 s (308 s before the early stop)"
+
+A passing run of ``sum_random_a`` on the reduced build took about 5 s more with a new image than
+with its image kept. A copy of the unmutated tree's image saved nothing for a mutant, though (m07
+took 11 s either way), so every mutant builds its own. Tools, Mutants, gives the simulator and
+proof settings that were tried.
+
 ``make planted`` applies the 14 planted bugs of ``dv/mutants/planted.tsv`` to copies of the tree
 and runs each against the test named in its row. They are deliberate test bugs, never applied to
 the product, and the table's header says what each one does. All 14 are killed. p01, p03, p04,
