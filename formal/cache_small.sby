@@ -24,7 +24,7 @@ vcd off
 [engines]
 victim: abc bmc3
 fill: abc bmc3
-snoop: abc bmc3
+snoop: abc bmc3 -c
 log: abc bmc3
 # Map the memories for btormc, because its traces of memory words could not be read back
 cover: btor --nomem btormc

@@ -13,10 +13,11 @@ cover: depth 13
 vcd off
 
 [engines]
+fill: abc bmc3
+victim: smtbmc bitwuzla
 # Keep smtbmc for the cover task, because btormc returns cover traces here that break the
 # assumptions when they are replayed
-fill: abc bmc3
-~fill: smtbmc bitwuzla
+cover: smtbmc boolector
 
 [script]
 read_slang -D FORMAL --top cur_cache_victim_formal cur_pkg.sv cur_fifo.sv cur_ram_1p.sv cur_ram_1r1w.sv cur_cache_pin.sv cur_cache_lookup.sv cur_cache_state.sv cur_cache_snoop.sv cur_cache_data.sv cur_cache.sv cache_victim_props.sv

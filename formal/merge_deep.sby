@@ -11,7 +11,7 @@ cover: vcd_sim on
 cover: depth 20
 
 [engines]
-deep: abc bmc3
+deep: abc bmc3 -c
 # Map the memories for btormc, because its traces of memory words could not be read back
 cover: btor --nomem btormc
 

@@ -23,7 +23,12 @@ cover: vcd_sim on
 cover: depth 18
 
 [engines]
-~cover: abc bmc3
+# Use CaDiCaL (-c) where it ends sooner than abc's own solver, which token keeps
+order: abc bmc3 -c
+credit: abc bmc3 -c
+bags: abc bmc3 -c
+good: abc bmc3 -c
+token: abc bmc3
 # Map the memories for btormc, because its traces of memory words could not be read back
 cover: btor --nomem btormc
 

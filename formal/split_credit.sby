@@ -20,7 +20,10 @@ cover: vcd_sim on
 cover: depth 16
 
 [engines]
-~cover: abc bmc3
+grant: abc bmc3 -c
+credit: abc bmc3
+order: abc bmc3
+slots: abc bmc3
 # Map the memories for btormc, because its traces of memory words could not be read back
 cover: btor --nomem btormc
 
