@@ -10,15 +10,16 @@ mkdir -p "$out"
 
 # Start the longest tasks first, so that the jobs end close together. The list is in
 # order of processor time, and a task not in it starts after these, in file order.
-longest_first="merge_order:order merge_order:credit cache_small:fill cache_victim:victim
-  merge_order:bags split_credit:grant cache_victim:cover cache_small:snoop merge_deep:deep
-  split_credit:slots merge_order:good cache_small:log cache_victim:fill cache_small:victim merge_order:token
-  cache_small:cover hazard_own:order merge_deep:cover hazard_own:own split_credit:cover
-  merge_order:cover split_credit:order split_credit:credit cache_small:log_cover hazard_own:cover"
+longest_first="cache_small:fill cache_victim:victim merge_order:order merge_order:credit
+  merge_order:bags cache_small:snoop cache_small:log cache_victim:fill split_credit:slots
+  cache_victim:cover merge_deep:deep split_credit:grant merge_order:token merge_order:good
+  cache_small:cover cache_small:victim hazard_own:order merge_deep:cover hazard_own:own
+  merge_order:cover split_credit:order cache_small:log_cover split_credit:cover
+  split_credit:credit hazard_own:cover"
 
 # Check the tools first, because a proof that cannot run has failed
 missing=0
-for tool in sby yosys yosys-smtbmc yosys-abc bitwuzla btormc btorsim; do
+for tool in sby yosys yosys-smtbmc yosys-abc bitwuzla boolector btormc btorsim; do
   if ! command -v "$tool" >/dev/null 2>&1; then
     echo "FAIL: $tool not found"
     missing=1
