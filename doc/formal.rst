@@ -223,66 +223,64 @@ counts clock cycles from the release of reset.
      - ``a_out_job``, ``a_bag_order``, ``a_line_order``, ``a_line_last``,
        ``a_room``, ``a_drain_wait``
      - 17
-     - pass (91 s)
+     - pass
    * - ``merge_order bags``
      - ``a_bag_whole``, ``a_token_bags``
      - 15
-     - pass (131 s)
+     - pass
    * - ``merge_order good``
      - ``a_bag_good``
      - 12
-     - pass (76 s)
+     - pass
    * - ``merge_order token``
      - ``a_token_status``, ``a_token_error``
      - 14
-     - pass (82 s)
+     - pass
    * - ``merge_order credit``
      - ``a_token_blocks``, ``a_token_window``, ``a_blocks_bound``,
        ``a_window_bound``
      - 16
-     - pass (93 s)
+     - pass
    * - ``split_credit credit``
      - ``a_window_cap``, ``a_blocks_cap``, ``a_win_index``
      - 9
-     - pass (22 s)
+     - pass
    * - ``split_credit order``
      - ``a_end_owed``, ``a_entry_open``, ``a_adm_order``
      - 11
-     - pass (34 s)
+     - pass
    * - ``split_credit grant``
      - ``a_grant_once``, ``a_skip_once``
      - 15
-     - pass (166 s)
+     - pass
    * - ``split_credit slots``
      - ``a_slot_owner``, ``a_slot_place``
      - 16
-     - pass (99 s)
+     - pass
    * - ``merge_deep deep``
      - ``a_out_job``, ``a_bag_order``, ``a_line_order``, ``a_line_last``,
        ``a_bag_whole``, ``a_token_bags``
      - 20
-     - pass (121 s)
+     - pass
    * - ``merge_order cover``
      - all merge covers
      - 18
-     - all reached (22 s)
+     - all reached
    * - ``merge_deep cover``
      - a combine, a window wrap, a combine of combines
      - 20
-     - all reached (44 s)
+     - all reached
    * - ``split_credit cover``
      - all split covers
      - 16
-     - all reached (19 s)
+     - all reached
 
-The times of the bounded ``merge_order`` tasks are wall-clock seconds with four
-tasks at a time, and the others are processor seconds. The cover times were
-measured on btormc. The cover tasks show how far the bounds reach. The first
-combine of two chunks ends at cycle 9, so every merge task checks traces
-through combines. In the deep proof a window index is used a second time at
-cycle 13, and a combine at stack level 2 whose operands are both combines ends
-at cycle 19, so its depth of 20 covers a window wrap and combines at two stack
-levels. Deeper stacks are checked by the same properties in simulation (the
+Engines and run time gives each task's engine and processor time. The cover
+tasks show how far the bounds reach. The first combine of two chunks ends at
+cycle 9, so every merge task checks traces through combines. In the deep proof
+a window index is used a second time at cycle 13, and a combine at stack level
+2 whose operands are both combines ends at cycle 19, so its depth of 20 covers
+a window wrap and combines at two stack levels. Deeper stacks are checked by the same properties in simulation (the
 merge unit test reaches 20 entries).
 In the split proof a full window is reached at cycle 8 and all merge blocks at
 cycle 5, so both caps are met at their limit within the depth. A grant into a
@@ -292,8 +290,9 @@ depth 16 and the ``grant`` task at depth 15 both check traces in which a second
 chunk takes a group and the first drains from it. In a single task the four
 grant properties had not passed cycle 15 after six processor minutes, so they
 are split into two tasks. The ``grant`` task passes at depth 16 as well, but
-cycle 15 alone takes seven processor minutes (574 s in all), so it is run to
-depth 15 to keep ``formal/run.sh`` within a few minutes.
+cycle 15 alone takes seven processor minutes (574 s in all) with abc's own
+solver, so it is run to depth 15 to keep ``formal/run.sh`` within a few
+minutes. Depth 16 has not been tried with CaDiCaL, which now runs the task.
 
 In simulation, with both checkers bound, no property failed in:
 
@@ -376,23 +375,22 @@ Hazard table results
      - ``a_one_owner``, ``a_conserved``, ``a_free_empty``, ``a_parked_busy``,
        ``a_owner_busy``
      - 18
-     - pass (54 s)
+     - pass
    * - ``hazard_own order``
      - ``a_oldest``
      - 16
-     - pass (75 s)
+     - pass
    * - ``hazard_own cover``
      - all hazard covers
      - 12
-     - all reached (5 s)
+     - all reached
 
 Both proofs are bounded model checks (``smtbmc`` with Bitwuzla), and the depth
 counts clock cycles from the release of reset. An unbounded proof (abc ``pdr``)
-did not converge within several minutes at this size, and abc ``bmc3`` reached
-only 17 and 14 cycles in the same time, so neither is used. The covers are
+did not converge within several minutes at this size. Bitwuzla is also the
+fastest of the bounded engines here (see Engines and run time). The covers are
 reached at cycles 5 (held index), 7 (full store) and 10 (second claim of an
 entry), so both depths include a full store and claims handed on through it.
-The times are wall-clock seconds on a shared machine.
 
 Each property fails on a copy of the table with one rule broken on purpose.
 These runs are not part of ``make formal``.
@@ -536,9 +534,11 @@ number of read IDs, the longest burst and two narrowings as parameters. Two
      - free at reset, then held
    * - Engine
      - abc ``bmc3`` with the memories mapped in the script for the fill task,
-       ``smtbmc`` with Bitwuzla for the others
-     - abc ``bmc3`` with the memories mapped in the script for the proofs,
-       btormc (``btor --nomem btormc``) for the covers
+       ``smtbmc`` with Bitwuzla for the victim task and with Boolector for the
+       cover task
+     - abc ``bmc3`` with the memories mapped in the script for the proofs
+       (with CaDiCaL for the snoop task), btormc (``btor --nomem btormc``) for
+       the covers
 
 Within the depth of the 256-line tasks no fill was seen to turn stale, no valid
 way to be replaced and no lookup to find every way taken (see the results). The
@@ -650,46 +650,42 @@ Hot-row cache results
    * - ``cache_small fill``
      - ``a_fill_aligned``, ``a_stale_not_valid``
      - 16
-     - pass (310 s)
+     - pass
    * - ``cache_small snoop``
      - ``a_no_hit_after_snoop``, ``a_cycle_room``
      - 16
-     - pass (128 s)
+     - pass
    * - ``cache_small victim``
      - ``a_victim_free``, ``a_valid_by_fill``, ``a_pin_limit``
      - 15
-     - pass (55 s)
+     - pass
    * - ``cache_small cover``
      - the eight cover points above
      - 16
-     - all reached by step 14 (52 s)
+     - all reached by step 14
    * - ``cache_small log``
      - ``a_log_agree``, ``a_log_depth``, ``a_log_room``
      - 11
-     - pass (142 s)
+     - pass
    * - ``cache_small log_cover``
      - ``c_log_stale``, a beat that both forms call stale
      - 16
-     - reached at step 10 (27 s)
+     - reached at step 10
    * - ``cache_victim victim``
      - ``a_victim_free``, ``a_valid_by_fill``, ``a_pin_limit``
      - 14
-     - pass (316 s)
+     - pass
    * - ``cache_victim fill``
      - ``a_fill_aligned``, ``a_stale_not_valid``
      - 14
-     - pass (91 s)
+     - pass
    * - ``cache_victim cover``
      - ``c_dropped_fill``, ``c_fill``
      - 13
-     - all reached (142 s)
+     - all reached
 
 Every proof is bounded, and the depth counts clock cycles from the release of
-reset. The times are processor seconds as ``formal/run.sh`` reports them. Those
-of ``cache_victim victim`` and ``cache_victim cover`` were measured with four
-tasks at a time on a machine shared with other work, where the wall-clock time
-was two to four times the processor time. The others were measured with the
-present engines and two tasks at a time.
+reset. Engines and run time gives each task's engine and processor time.
 
 At 256 lines a lookup commits four cycles after the read is accepted and a
 fill reaches the line state two cycles after its beat, so the depth of 14
@@ -720,10 +716,10 @@ task the log made the other covers several times slower.
 
 The cover task runs btormc, as the merge and split covers do. On the 256-line
 cache btormc returned a cover trace that broke the assumptions, with and
-without ``--nomem``, and ``cache_victim cover`` therefore stays on ``smtbmc``
-with Bitwuzla. Because every btormc trace is replayed in simulation and checked
-against the assumptions, such a trace fails its task instead of reaching a
-cover.
+without ``--nomem``, and ``cache_victim cover`` therefore stays on ``smtbmc``,
+with Boolector, which reaches both covers in about half the time of Bitwuzla.
+Because every btormc trace is replayed in simulation and checked against the
+assumptions, such a trace fails its task instead of reaching a cover.
 
 Each bounded proof leaves out:
 
@@ -774,5 +770,101 @@ then fails at step 15, where ``a_stale_not_valid`` finds the line of a stale
 fill valid three cycles after the fill. The copy ran by hand, from a build
 folder with an ``.sby`` file whose file list names it, and is not part of
 ``make formal``. On the same copy the ``cache_small snoop`` task fails at step
-13, on ``a_no_hit_after_snoop``.
+13, on ``a_no_hit_after_snoop``. That run used abc's own solver. The task now
+runs with CaDiCaL, which answers the same bounded question, and was not run on
+the copy again.
 
+
+Engines and run time
+====================
+
+Each task runs the engine that ended it soonest, with the same properties and
+depth. The table gives the engine and the processor time of each task as
+``formal/run.sh`` reports it, with two tasks at a time on two cores, before
+and after the engines were chosen per task. ``-c`` makes abc ``bmc3`` use
+CaDiCaL in place of its own SAT solver.
+
+.. csv-table::
+   :header: Task, Engine, Before, After
+
+   ``cache_small fill``, abc ``bmc3``, 89 s, 82 s
+   ``cache_victim victim``, ``smtbmc`` Bitwuzla, 82 s, 80 s
+   ``merge_order order``, abc ``bmc3 -c``, 89 s, 73 s
+   ``merge_order credit``, abc ``bmc3 -c``, 88 s, 58 s
+   ``merge_order bags``, abc ``bmc3 -c``, 80 s, 55 s
+   ``cache_small snoop``, abc ``bmc3 -c``, 59 s, 50 s
+   ``cache_small log``, abc ``bmc3``, 44 s, 43 s
+   ``cache_victim fill``, abc ``bmc3``, 42 s, 42 s
+   ``split_credit slots``, abc ``bmc3``, 36 s, 34 s
+   ``cache_victim cover``, ``smtbmc`` Boolector, 58 s, 31 s
+   ``merge_deep deep``, abc ``bmc3 -c``, 41 s, 31 s
+   ``split_credit grant``, abc ``bmc3 -c``, 51 s, 30 s
+   ``merge_order token``, abc ``bmc3``, 27 s, 26 s
+   ``merge_order good``, abc ``bmc3 -c``, 34 s, 25 s
+   ``cache_small cover``, btormc, 22 s, 22 s
+   ``cache_small victim``, abc ``bmc3``, 21 s, 21 s
+   ``hazard_own order``, ``smtbmc`` Bitwuzla, 14 s, 15 s
+   ``merge_deep cover``, btormc, 11 s, 12 s
+   ``hazard_own own``, ``smtbmc`` Bitwuzla, 11 s, 11 s
+   ``merge_order cover``, btormc, 8 s, 9 s
+   ``split_credit order``, abc ``bmc3``, 8 s, 9 s
+   ``cache_small log_cover``, btormc, 8 s, 9 s
+   ``split_credit cover``, btormc, 8 s, 8 s
+   ``split_credit credit``, abc ``bmc3``, 5 s, 6 s
+   ``hazard_own cover``, ``smtbmc`` Bitwuzla, under 1 s, under 1 s
+
+Both runs were made with ``FORMAL_JOBS=2 taskset -c 6,7 /usr/bin/time -v
+make -s formal`` on a machine shared with other work. The tasks took 936 s of
+processor time in all before and 782 s after, 16 % less. ``/usr/bin/time`` counted 950 s and
+796 s of user and system time, and 9 min 5 s and 6 min 55 s of wall-clock
+time. The times of a task vary by a few seconds from run to run, so only the
+larger changes in the table come from the engines.
+
+The other engines were tried on one task at a time, two at once on the same
+two cores, and each trial was stopped once it had run for about the processor
+time of the engine in place. The solver options of abc ``bmc3`` were tried by
+running ``yosys-abc`` on the task's AIG model from the first run, with the
+commands of the abc engine, and the other trials ran through SymbiYosys. None
+of these beat the engine of the table:
+
+.. csv-table::
+   :header: Task, Engine tried, Result
+
+   ``cache_victim victim``, "abc ``bmc3``, memories mapped in the script", no answer in 150 s
+   ``cache_victim victim``, "``smtbmc`` Yices, Boolector", no answer in 100 s
+   ``cache_victim cover``, "``smtbmc`` Yices", no answer in 70 s
+   "``hazard_own own``, ``order``", "``smtbmc`` Yices, Boolector", no answer in 40 s
+   ``hazard_own own``, abc ``bmc3``, pass in 23 s
+   ``hazard_own order``, abc ``bmc3``, no answer in 40 s
+   ``merge_order order``, "abc ``bmc3 -g`` (Glucose)", pass in 89 s
+   ``merge_order order``, "abc ``bmc3 -s`` (Satoko)", no answer in 90 s
+   ``cache_small fill``, abc ``bmc3 -g``, "pass in 74 s, against 76 s"
+   ``cache_small fill``, abc ``bmc3 -c``, no answer in 110 s
+   "``merge_order token``, ``split_credit order``, ``slots``, ``cache_small victim``, ``cache_victim fill``", abc ``bmc3 -c``, no answer within the time of ``bmc3``
+   ``cache_small log``, abc ``bmc3 -c``, "pass in 27 s, as ``bmc3``"
+   ``split_credit credit``, abc ``bmc3 -c``, "pass in 4 s, against 2 s"
+   ``split_credit credit``, "``smtbmc`` Yices", "pass in 6 s, against 5 s for the task"
+   ``split_credit order``, "``smtbmc`` Yices", no answer in 12 s
+   "``split_credit credit``, ``order``, ``cache_small victim``", abc ``pdr``, no answer in 60 s
+
+No full proof is claimed, because abc ``pdr`` did not end within a minute on
+the three smallest proofs. It was not tried on the larger ones, where it had
+already failed to converge (see Merge ordering and Hazard table). The
+``smtbmc`` solvers were not tried on the merge and ``cache_small`` proofs, nor
+on the split proofs other than ``credit`` and ``order``. An earlier trial on
+``cache_small fill`` found Bitwuzla several times slower than abc (see Hot-row
+cache results). The btormc cover tasks (8 to 22 s) were not tried on other
+engines.
+
+The abc tasks of both cache files map their memories in the script
+(``memory_map -formal``, ahead of the model's own optimization), which lets
+the optimization prune the memory words. Without it, ``cache_victim fill`` had
+no answer within 50 s (42 s with it) and ``cache_small snoop`` none within
+60 s (50 s with it), so the mapping stays. Its price is a larger front end.
+Reading and elaborating the RTL takes up to 4 s a task, 44 s over the
+25 tasks, and preparing the model (``prep``) 21 s more. Building the AIG model
+takes 107 s over the 15 abc tasks, up to 22 s for ``cache_victim fill``, and
+is specific to each task, because each task keeps its own assertions. About a
+fifth of the stage's processor time is therefore front end. Reading the RTL
+once per ``.sby`` file instead of once per task would save at most the 44 s,
+and SymbiYosys reads its sources per task, so it is not done.

@@ -334,12 +334,18 @@ Formal proofs and models
 ``make formal`` runs bounded proofs of merge ordering (``merge_order``, ``merge_deep``), split
 credits (``split_credit``), hazard-table ownership (``hazard_own``) and the hot-row cache
 (``cache_small`` at 8 lines, ``cache_victim`` at 256). Formal proofs describes each proof, its
-sizes, assumptions and depths. The bounded tasks run abc ``bmc3`` or ``smtbmc`` with Bitwuzla.
-The cover tasks run btormc on a model whose memories are mapped to registers, and each trace is
-replayed in simulation and checked against the assumptions before the task passes. A cover that
-is not reached fails its task. A task that cannot run, or ends without an answer, fails.
+sizes, assumptions and depths. Each task runs the engine that ended it soonest. The bounded
+tasks run abc ``bmc3``, with CaDiCaL on seven of them, or ``smtbmc`` with Bitwuzla. The merge,
+split and ``cache_small`` cover tasks run btormc on a model whose memories are mapped to
+registers, and each of its traces is replayed in simulation and checked against the assumptions
+before the task passes. The ``hazard_own`` and ``cache_victim`` covers run ``smtbmc``, with
+Bitwuzla and Boolector. A cover that is not reached fails its task. A task that cannot run, or
+ends without an answer, fails. On two cores (``FORMAL_JOBS=2``), ``make formal`` took 782 s of
+processor time, against 936 s with the engines used before. Formal proofs, Engines and run time,
+gives each task's figure.
 Planted bugs on copies of the RTL, outside ``make formal``, fail ``cache_small fill``,
-``cache_small snoop``, ``cache_victim fill`` and ``split_credit cover`` on their engines. A fill
+``cache_small snoop``, ``cache_victim fill`` and ``split_credit cover`` on the engines of that
+time. ``cache_small snoop`` has since moved to CaDiCaL and was not run on that bug again. A fill
 that ignores its line's drop mark passes ``cache_victim fill``, because no fill turns stale
 within 14 cycles at 256 lines.
 
