@@ -12,7 +12,8 @@ cover: mode cover
 cover: depth 12
 
 [engines]
-smtbmc bitwuzla
+order: abc bmc3 -c
+~order: smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL --top cur_hazard_own_formal cur_pkg.sv cur_fifo.sv cur_ram_1r1w.sv cur_update_hazard.sv hazard_own_props.sv
