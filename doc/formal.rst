@@ -385,10 +385,11 @@ Hazard table results
      - 12
      - all reached
 
-Both proofs are bounded model checks (``smtbmc`` with Bitwuzla), and the depth
-counts clock cycles from the release of reset. An unbounded proof (abc ``pdr``)
-did not converge within several minutes at this size. Bitwuzla is also the
-fastest of the bounded engines here (see Engines and run time). The covers are
+Both proofs are bounded model checks, ``own`` with ``smtbmc`` and Bitwuzla and
+``order`` with abc ``bmc3`` and CaDiCaL, the fastest engines for each (see
+Engines and run time). The depth counts clock cycles from the release of
+reset. An unbounded proof (abc ``pdr``) did not converge within several minutes
+at this size. The covers are
 reached at cycles 5 (held index), 7 (full store) and 10 (second claim of an
 entry), so both depths include a full store and claims handed on through it.
 
@@ -787,38 +788,43 @@ CaDiCaL in place of its own SAT solver.
 .. csv-table::
    :header: Task, Engine, Before, After
 
-   ``cache_small fill``, abc ``bmc3``, 89 s, 82 s
-   ``cache_victim victim``, ``smtbmc`` Bitwuzla, 82 s, 80 s
-   ``merge_order order``, abc ``bmc3 -c``, 89 s, 73 s
-   ``merge_order credit``, abc ``bmc3 -c``, 88 s, 58 s
-   ``merge_order bags``, abc ``bmc3 -c``, 80 s, 55 s
-   ``cache_small snoop``, abc ``bmc3 -c``, 59 s, 50 s
+   ``cache_small fill``, abc ``bmc3``, 89 s, 96 s
+   ``cache_victim victim``, ``smtbmc`` Bitwuzla, 82 s, 85 s
+   ``merge_order order``, abc ``bmc3 -c``, 89 s, 80 s
+   ``merge_order credit``, abc ``bmc3 -c``, 88 s, 65 s
+   ``merge_order bags``, abc ``bmc3 -c``, 80 s, 61 s
+   ``cache_small snoop``, abc ``bmc3 -c``, 59 s, 51 s
    ``cache_small log``, abc ``bmc3``, 44 s, 43 s
-   ``cache_victim fill``, abc ``bmc3``, 42 s, 42 s
-   ``split_credit slots``, abc ``bmc3``, 36 s, 34 s
-   ``cache_victim cover``, ``smtbmc`` Boolector, 58 s, 31 s
-   ``merge_deep deep``, abc ``bmc3 -c``, 41 s, 31 s
-   ``split_credit grant``, abc ``bmc3 -c``, 51 s, 30 s
-   ``merge_order token``, abc ``bmc3``, 27 s, 26 s
-   ``merge_order good``, abc ``bmc3 -c``, 34 s, 25 s
+   ``cache_victim fill``, abc ``bmc3``, 42 s, 40 s
+   ``split_credit slots``, abc ``bmc3``, 36 s, 33 s
+   ``merge_deep deep``, abc ``bmc3 -c``, 41 s, 32 s
+   ``split_credit grant``, abc ``bmc3 -c``, 51 s, 32 s
+   ``cache_victim cover``, ``smtbmc`` Boolector, 58 s, 30 s
+   ``merge_order token``, abc ``bmc3``, 27 s, 25 s
+   ``merge_order good``, abc ``bmc3 -c``, 34 s, 24 s
    ``cache_small cover``, btormc, 22 s, 22 s
    ``cache_small victim``, abc ``bmc3``, 21 s, 21 s
-   ``hazard_own order``, ``smtbmc`` Bitwuzla, 14 s, 15 s
    ``merge_deep cover``, btormc, 11 s, 12 s
    ``hazard_own own``, ``smtbmc`` Bitwuzla, 11 s, 11 s
-   ``merge_order cover``, btormc, 8 s, 9 s
+   ``hazard_own order``, abc ``bmc3 -c``, 14 s, 10 s
    ``split_credit order``, abc ``bmc3``, 8 s, 9 s
-   ``cache_small log_cover``, btormc, 8 s, 9 s
+   ``merge_order cover``, btormc, 8 s, 8 s
+   ``cache_small log_cover``, btormc, 8 s, 8 s
    ``split_credit cover``, btormc, 8 s, 8 s
    ``split_credit credit``, abc ``bmc3``, 5 s, 6 s
    ``hazard_own cover``, ``smtbmc`` Bitwuzla, under 1 s, under 1 s
 
 Both runs were made with ``FORMAL_JOBS=2 taskset -c 6,7 /usr/bin/time -v
 make -s formal`` on a machine shared with other work. The tasks took 936 s of
-processor time in all before and 782 s after, 16 % less. ``/usr/bin/time`` counted 950 s and
-796 s of user and system time, and 9 min 5 s and 6 min 55 s of wall-clock
-time. The times of a task vary by a few seconds from run to run, so only the
-larger changes in the table come from the engines.
+processor time in all before and 812 s after, 13 % less. ``/usr/bin/time``
+counted 950 s and 825 s of user and system time, and 9 min 5 s and 7 min 20 s
+of wall-clock time. The machine was busier during the second run, with a load
+average of about 11 on its eight cores at the end, against about 5 when the
+first run started, and load inflates processor time. ``cache_small fill``, whose engine did not change,
+took 96 s there, and 82 s in an earlier run of the same engines (but for
+``hazard_own order``, then still on Bitwuzla), whose tasks took 782 s in all.
+The times of a task therefore vary by several seconds from run to run, and
+only the larger changes in the table come from the engines.
 
 The other engines were tried on one task at a time, two at once on the same
 two cores, and each trial was stopped once it had run for about the processor
@@ -831,10 +837,12 @@ of these beat the engine of the table:
    :header: Task, Engine tried, Result
 
    ``cache_victim victim``, "abc ``bmc3``, memories mapped in the script", no answer in 150 s
+   ``cache_victim victim``, "abc ``bmc3 -c``, memories mapped in the script", no answer in 90 s
    ``cache_victim victim``, "``smtbmc`` Yices, Boolector", no answer in 100 s
    ``cache_victim cover``, "``smtbmc`` Yices", no answer in 70 s
    "``hazard_own own``, ``order``", "``smtbmc`` Yices, Boolector", no answer in 40 s
    ``hazard_own own``, abc ``bmc3``, pass in 23 s
+   ``hazard_own own``, abc ``bmc3 -c``, no answer in 15 s
    ``hazard_own order``, abc ``bmc3``, no answer in 40 s
    ``merge_order order``, "abc ``bmc3 -g`` (Glucose)", pass in 89 s
    ``merge_order order``, "abc ``bmc3 -s`` (Satoko)", no answer in 90 s

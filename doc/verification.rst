@@ -335,12 +335,12 @@ Formal proofs and models
 credits (``split_credit``), hazard-table ownership (``hazard_own``) and the hot-row cache
 (``cache_small`` at 8 lines, ``cache_victim`` at 256). Formal proofs describes each proof, its
 sizes, assumptions and depths. Each task runs the engine that ended it soonest. The bounded
-tasks run abc ``bmc3``, with CaDiCaL on seven of them, or ``smtbmc`` with Bitwuzla. The merge,
+tasks run abc ``bmc3``, with CaDiCaL on eight of them, or ``smtbmc`` with Bitwuzla. The merge,
 split and ``cache_small`` cover tasks run btormc on a model whose memories are mapped to
 registers, and each of its traces is replayed in simulation and checked against the assumptions
 before the task passes. The ``hazard_own`` and ``cache_victim`` covers run ``smtbmc``, with
 Bitwuzla and Boolector. A cover that is not reached fails its task. A task that cannot run, or
-ends without an answer, fails. On two cores (``FORMAL_JOBS=2``), ``make formal`` took 782 s of
+ends without an answer, fails. On two cores (``FORMAL_JOBS=2``), ``make formal`` took 812 s of
 processor time, against 936 s with the engines used before. Formal proofs, Engines and run time,
 gives each task's figure.
 Planted bugs on copies of the RTL, outside ``make formal``, fail ``cache_small fill``,

@@ -12,9 +12,9 @@ mkdir -p "$out"
 # order of processor time, and a task not in it starts after these, in file order.
 longest_first="cache_small:fill cache_victim:victim merge_order:order merge_order:credit
   merge_order:bags cache_small:snoop cache_small:log cache_victim:fill split_credit:slots
-  cache_victim:cover merge_deep:deep split_credit:grant merge_order:token merge_order:good
-  cache_small:cover cache_small:victim hazard_own:order merge_deep:cover hazard_own:own
-  merge_order:cover split_credit:order cache_small:log_cover split_credit:cover
+  merge_deep:deep split_credit:grant cache_victim:cover merge_order:token merge_order:good
+  cache_small:cover cache_small:victim merge_deep:cover hazard_own:own hazard_own:order
+  split_credit:order merge_order:cover cache_small:log_cover split_credit:cover
   split_credit:credit hazard_own:cover"
 
 # Check the tools first, because a proof that cannot run has failed
