@@ -450,7 +450,7 @@ as a whole. These are the limits of the testbench, the checkers and the scripts:
 - A trial form of the fill checker that cleared its log entries in a loop gave a wrong model
   under the Yosys SystemVerilog reader, which was not looked into. The committed checker has no
   such loop.
-- The cover task of the 256-line cache stays on ``smtbmc`` with Bitwuzla, because btormc gave a
+- The cover task of the 256-line cache stays on ``smtbmc`` (with Boolector), because btormc gave a
   trace there that broke the assumptions.
 - The cover points of ``dv/coverage/cover_cache_internal.sv`` follow only the sets that a cycle
   writes, and every set after an invalidate or unpin, so a fault that changes a line that the
