@@ -771,9 +771,9 @@ then fails at step 15, where ``a_stale_not_valid`` finds the line of a stale
 fill valid three cycles after the fill. The copy ran by hand, from a build
 folder with an ``.sby`` file whose file list names it, and is not part of
 ``make formal``. On the same copy the ``cache_small snoop`` task fails at step
-13, on ``a_no_hit_after_snoop``. That run used abc's own solver. The task now
-runs with CaDiCaL, which answers the same bounded question, and was not run on
-the copy again.
+13, on ``a_no_hit_after_snoop``, with abc's own solver. Run again with
+CaDiCaL, which the task now uses, it fails at step 13 too (abc writes no trace
+there, so the failing assertion was not read).
 
 
 Engines and run time

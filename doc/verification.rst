@@ -350,8 +350,9 @@ ends without an answer, fails. On two cores (``FORMAL_JOBS=2``), ``make formal``
 processor time, against 936 s with the engines used before. Formal proofs, Engines and run time,
 gives each task's figure.
 Planted bugs on copies of the RTL, outside ``make formal``, fail ``cache_small fill``,
-``cache_small snoop``, ``cache_victim fill`` and ``split_credit cover`` on the engines of that
-time. ``cache_small snoop`` has since moved to CaDiCaL and was not run on that bug again. A fill
+``cache_small snoop``, ``cache_victim fill`` and ``split_credit cover``, and the snoop bug was
+run again on ``cache_small snoop`` after that task moved to CaDiCaL, where it still fails at
+step 13. A fill
 that ignores its line's drop mark passes ``cache_victim fill``, because no fill turns stale
 within 14 cycles at 256 lines.
 
