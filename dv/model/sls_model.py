@@ -44,15 +44,23 @@ def as_bits(values):
     return np.asarray(values, dtype=F32).view(np.uint32)
 
 
+QNAN_F32 = as_f32(np.uint32(QNAN32))
+
+
 def canon(values):
     out = np.array(values, dtype=F32, copy=True)
-    out[np.isnan(out)] = as_f32(np.uint32(QNAN32))
+    out[np.isnan(out)] = QNAN_F32
     return out
 
 
 def f32_add(a, b):
     with np.errstate(all="ignore"):
         return canon(a + b)
+
+
+def _quiet_add(a, b):
+    """f32_add for callers that already ignore floating-point errors."""
+    return canon(a + b)
 
 
 def f32_mul(a, b):
@@ -67,7 +75,7 @@ def f32_max(a, b):
         both_zero = (a == 0) & (b == 0)
         neg = np.signbit(a) & np.signbit(b)
         out = np.where(both_zero, np.where(neg, F32(-0.0), F32(0.0)), out).astype(F32)
-        out[np.isnan(a) | np.isnan(b)] = as_f32(np.uint32(QNAN32))
+        out[np.isnan(a) | np.isnan(b)] = QNAN_F32
     return out
 
 
@@ -78,38 +86,41 @@ def reciprocal(n):
 
 # Sparse byte memory
 
+ZERO_LINE = bytes(LINE)
+
+
 class Memory:
     def __init__(self):
         self.lines = {}
 
     def write(self, addr, data):
         data = bytes(data)
+        lines = self.lines
+        size = len(data)
         pos = 0
-        while pos < len(data):
+        while pos < size:
             line = (addr + pos) & ~(LINE - 1)
             start = (addr + pos) - line
-            take = min(LINE - start, len(data) - pos)
-            buf = self.lines.setdefault(line, bytearray(LINE))
+            take = min(LINE - start, size - pos)
+            buf = lines.get(line)
+            if buf is None:
+                buf = lines[line] = bytearray(LINE)
             buf[start:start + take] = data[pos:pos + take]
             pos += take
 
     def read(self, addr, length):
-        out = bytearray()
-        pos = 0
-        while pos < length:
-            line = (addr + pos) & ~(LINE - 1)
-            start = (addr + pos) - line
-            take = min(LINE - start, length - pos)
-            buf = self.lines.get(line, bytes(LINE))
-            out += buf[start:start + take]
-            pos += take
-        return bytes(out)
+        if length <= 0:
+            return b""
+        first = addr & ~(LINE - 1)
+        last = (addr + length - 1) & ~(LINE - 1)
+        get = self.lines.get
+        data = b"".join(get(line, ZERO_LINE) for line in range(first, last + LINE, LINE))
+        return data[addr - first:addr - first + length]
 
     def dump(self, path):
+        # Print each line as one little-endian number, most significant byte first
         with open(path, "w") as f:
-            for line in sorted(self.lines):
-                value = int.from_bytes(self.lines[line], "little")
-                f.write(f"{line:016x} {value:0128x}\n")
+            f.write("".join(f"{line:016x} {self.lines[line][::-1].hex()}\n" for line in sorted(self.lines)))
 
 
 class Image:
@@ -170,8 +181,7 @@ class Image:
                 value, wrote, either, free = lines[line]
                 buf = bytearray(base.lines.get(line, bytes(LINE)))
                 _apply(buf, value, wrote | either)
-                f.write(f"{line:016x} {int.from_bytes(buf, 'little'):0128x} {wrote:016x} "
-                        f"{either:016x} {free:016x}\n")
+                f.write(f"{line:016x} {buf[::-1].hex()} {wrote:016x} {either:016x} {free:016x}\n")
 
 
 def _apply(buf, value, mask):
@@ -179,9 +189,17 @@ def _apply(buf, value, mask):
     if mask == (1 << LINE) - 1:
         buf[:] = value
         return
-    for j in range(LINE):
-        if mask >> j & 1:
-            buf[j] = value[j]
+
+    # Copy each run of selected bytes as one slice
+    pos = 0
+    while mask:
+        skip = (mask & -mask).bit_length() - 1
+        mask >>= skip
+        pos += skip
+        run = (~mask & (mask + 1)).bit_length() - 1
+        buf[pos:pos + run] = value[pos:pos + run]
+        mask >>= run
+        pos += run
 
 
 class Allocator:
@@ -491,10 +509,9 @@ class Job:
         for i in sorted(used):
             raw = encode_row(self.row_fmt, self.row_values(), self.rng, self.values == "every_code")
             mem.write(self.table_base + i * self.stride, raw)
-        fmt_o = "<Q" if self.offset64 else "<I"
         osz = 8 if self.offset64 else 4
-        for b, off in enumerate(self.offsets):
-            mem.write(self.offsets_addr + osz * b, struct.pack(fmt_o, off & ((1 << 8 * osz) - 1)))
+        offsets = [off & ((1 << 8 * osz) - 1) for off in self.offsets]
+        mem.write(self.offsets_addr, struct.pack(f"<{len(offsets)}{'Q' if self.offset64 else 'I'}", *offsets))
         isz = 8 if self.index64 else 4
         data = bytearray()
         for idx in self.flat:
@@ -543,9 +560,16 @@ class Result:
 
 def evaluate(job, mem, error_ranges=(), check_bound=True):
     """Expected pooled rows and status of one job from the memory image."""
+    # Ignore floating-point errors once for the whole job, because entering the state for each add
+    # took a large share of the model's time
+    with np.errstate(all="ignore"):
+        return _evaluate(job, mem, error_ranges, check_bound)
+
+
+def _evaluate(job, mem, error_ranges, check_bound):
     if job.descriptor_error():
         return Result(ST_DESC, [])
-    combine = f32_max if job.pool == POOL_MAX else f32_add
+    combine = f32_max if job.pool == POOL_MAX else _quiet_add
     chunk = 1 << job.log2_chunk
     out = []
     for b in range(len(job.bags)):
@@ -681,6 +705,8 @@ def long_bag(job, mem, error_ranges, start, end, check_bound=True):
 
 
 def _hits(addr, length, ranges):
+    if not ranges:
+        return False
     first = addr & ~(LINE - 1)
     last = (addr + length - 1) | (LINE - 1)
     return any(first <= hi and lo <= last for lo, hi in ranges)
