@@ -317,6 +317,11 @@ def out_elem_bytes(fmt):
 
 def chunk_partial(rows, combine):
     """Rows in index order: the first is loaded, the rest added in turn."""
+    # Add a chunk's rows as one accumulate, which takes them strictly in turn in float32. A NaN
+    # stays a NaN through later adds, so canonical NaNs at the end match those of each add.
+    if combine in (f32_add, _quiet_add) and len(rows) > 1:
+        with np.errstate(all="ignore"):
+            return canon(np.add.accumulate(np.stack(rows), axis=0, dtype=F32)[-1])
     acc = None
     for row in rows:
         acc = row.copy() if acc is None else combine(acc, row)
