@@ -101,6 +101,16 @@ module tb_axi_mem #(
   longint      picked = 0;
   bit          seen           [1<<IdW];
 
+  // Index in reads of the burst whose beat is on the bus. Reads only shrink when a burst retires
+  // or in reset, so the index stays valid until that beat is taken; the tag is checked anyway
+  int unsigned cur_idx = 0;
+
+  // Outstanding reads of each ID
+  int unsigned id_reads       [1<<IdW];
+
+  // No read is due before this cycle: the least due cycle of the reads, or less
+  longint      due_floor = 0;
+
   // Draws taken from each keyed stream since the last MEMKEY command
   typedef enum int unsigned {
     DrawLatency,
@@ -175,6 +185,7 @@ module tb_axi_mem #(
       // Keep accepted writes, since the memory is not reset with the block
       apply_staged(0, 1'b1);
       reads.delete();
+      foreach (id_reads[i]) id_reads[i] = 0;
       writes.delete();
       wbeats.delete();
       bresps.delete();
@@ -197,10 +208,8 @@ module tb_axi_mem #(
         burst_t b;
         check_burst("AR", ar_addr_i, ar_len_i, ar_size_i, ar_burst_i);
         if (RowPort) begin
-          foreach (reads[i]) begin
-            if (reads[i].id == ar_id_i)
-              fail($sformatf("%s AR: ID %0d reused while outstanding", Name, ar_id_i));
-          end
+          for (int unsigned i = 0; i < id_reads[ar_id_i]; i++)
+            fail($sformatf("%s AR: ID %0d reused while outstanding", Name, ar_id_i));
           ar_line.push_back(ar_addr_i & ~addr_t'(LineBytes - 1));
           ar_lines.push_back(ar_len_i + 1);
           ar_port.push_back(Port);
@@ -217,7 +226,7 @@ module tb_axi_mem #(
 
         // Keep the last write to a line of the read, judged at its first beat
         b.written = -1;
-        if (RowPort) begin
+        if (RowPort && line_written.size() != 0) begin
           for (int unsigned k = 0; k <= ar_len_i; k++) begin
             addr_t line;
             line = beat_addr(ar_addr_i, k) & ~addr_t'(LineBytes - 1);
@@ -234,13 +243,17 @@ module tb_axi_mem #(
         end
         if (read_order == 1) b.due = (b.due | 127) + 1;
         next_tag++;
+        if (reads.size() == 0 || b.due < due_floor) due_floor = b.due;
+        id_reads[b.id]++;
         reads.push_back(b);
       end
       ar_ready_o <= !gap(ar_gap);
 
       // Retire the beat on the bus
       if (r_valid_o && r_ready_i) begin
-        foreach (reads[i]) begin
+        int unsigned first;
+        first = cur_idx < reads.size() && reads[cur_idx].tag == cur_tag ? cur_idx : 0;
+        for (int unsigned i = first; i < reads.size(); i++) begin
           if (reads[i].tag == cur_tag) begin
             if (RowPort) begin
               addr_t  line;
@@ -263,20 +276,32 @@ module tb_axi_mem #(
                 written_in_lookup[Port]++;
             end
             reads[i].beat++;
-            if (reads[i].beat > reads[i].len) reads.delete(i);
+            if (reads[i].beat > reads[i].len) begin
+              id_reads[reads[i].id]--;
+              reads.delete(i);
+            end
             break;
           end
         end
       end
 
-      // Pick the next beat among the oldest burst of each ID
+      // Pick the next beat among the oldest burst of each ID. Before the least due cycle no read
+      // is due and the pick is empty, so the reads are only looked at from that cycle on
       if (!r_valid_o || r_ready_i) begin
         int unsigned pick[$];
         pick.delete();
-        foreach (seen[i]) seen[i] = 1'b0;
-        foreach (reads[i]) begin
-          if (!seen[reads[i].id] && reads[i].due <= cycle) pick.push_back(i);
-          seen[reads[i].id] = 1'b1;
+        if (reads.size() != 0 && due_floor <= cycle) begin
+          foreach (seen[i]) seen[i] = 1'b0;
+          foreach (reads[i]) begin
+            if (!seen[reads[i].id] && reads[i].due <= cycle) pick.push_back(i);
+            seen[reads[i].id] = 1'b1;
+          end
+
+          // None due: wait for the least due cycle
+          if (pick.size() == 0) begin
+            due_floor = reads[0].due;
+            foreach (reads[i]) if (reads[i].due < due_floor) due_floor = reads[i].due;
+          end
         end
         if (read_order == 1) begin
           int unsigned even[$];
@@ -290,6 +315,7 @@ module tb_axi_mem #(
           k = pick[draw_range(DrawPick, pick.size() - 1, 0)];
           a = beat_addr(reads[k].addr, reads[k].beat);
           cur_tag <= reads[k].tag;
+          cur_idx <= k;
           picked <= now;
           r_valid_o <= 1'b1;
           r_id_o <= reads[k].id;

@@ -47,6 +47,15 @@ module tb_axi_wr #(
   bresp_t      bresps               [     $];
   staged_t     staged               [     $];
   bit          busy                 [1<<IdW];
+
+  // Staged beats of each ID, so that a burst whose beats are all in memory skips the staged queue
+  int unsigned staged_beats         [1<<IdW];
+
+  // Bursts made visible before their response, counted by the cycle that they become visible
+  int unsigned visible_at           [longint];
+
+  // No response is due before this cycle: the least due cycle of the responses, or less
+  longint      due_floor = 0;
   longint      cycle = 0;
   int unsigned since_reset;
 
@@ -97,6 +106,7 @@ module tb_axi_wr #(
     resp = write_resp(line);
     if (strb == '0) fail($sformatf("write port W: beat at %h has no strobe", line));
     if (resp != 2'b00) return resp;
+    staged_beats[id]++;
     staged.push_back('{id: id, line: line, data: data, strb: strb});
     return resp;
   endfunction
@@ -104,6 +114,7 @@ module tb_axi_wr #(
   // Write the staged beats of one burst, or of every burst, into memory
   function automatic void apply_staged(logic [IdW-1:0] id, bit all);
     staged_t keep[$];
+    if (!all && staged_beats[id] == 0) return;
     keep.delete();
     foreach (staged[i]) begin
       if (!all && staged[i].id != id) begin
@@ -116,6 +127,7 @@ module tb_axi_wr #(
       line_written[staged[i].line] = now;
       if (!wr_touched.exists(staged[i].line)) wr_touched[staged[i].line] = '0;
       wr_touched[staged[i].line] |= staged[i].strb;
+      staged_beats[staged[i].id]--;
     end
     staged = keep;
   endfunction
@@ -198,6 +210,8 @@ module tb_axi_wr #(
             r.visible = cycle + $urandom_range(r.due - cycle, 0);
             if (!r.with_response) early_count++;
             if (r.resp != 2'b00) err_count++;
+            if (!r.with_response) visible_at[r.visible]++;
+            if (bresps.size() == 0 || r.due < due_floor) due_floor = r.due;
             bresps.push_back(r);
             void'(bursts.pop_front());
           end else begin
@@ -208,17 +222,29 @@ module tb_axi_wr #(
       rsp_o.aw_ready <= !gap(wr_aw_gap);
       rsp_o.w_ready  <= !gap(wr_w_gap);
 
-      // Apply bursts whose visible cycle has come
-      foreach (bresps[i]) begin
-        if (!bresps[i].with_response && bresps[i].visible == cycle)
-          apply_staged(bresps[i].id, 1'b0);
+      // Apply bursts whose visible cycle has come, looking at the responses only in such a cycle
+      if (visible_at.exists(cycle)) begin
+        visible_at.delete(cycle);
+        foreach (bresps[i]) begin
+          if (!bresps[i].with_response && bresps[i].visible == cycle)
+            apply_staged(bresps[i].id, 1'b0);
+        end
       end
 
-      // Return a due response, in any order, with its data in memory
+      // Return a due response, in any order, with its data in memory. Before the least due cycle
+      // no response is due, so the responses are only looked at from that cycle on
       if (!rsp_o.b_valid || req_i.b_ready) begin
         int unsigned due[$];
         due.delete();
-        foreach (bresps[i]) if (bresps[i].due <= cycle) due.push_back(i);
+        if (bresps.size() != 0 && due_floor <= cycle) begin
+          foreach (bresps[i]) if (bresps[i].due <= cycle) due.push_back(i);
+
+          // None due: wait for the least due cycle
+          if (due.size() == 0) begin
+            due_floor = bresps[0].due;
+            foreach (bresps[i]) if (bresps[i].due < due_floor) due_floor = bresps[i].due;
+          end
+        end
         if (due.size() != 0) begin
           int unsigned k;
           k = due[$urandom_range(due.size()-1, 0)];
