@@ -7,6 +7,11 @@
 # the same for all tests of a build.
 SIM_CMD  ?= poppy sim -f {files} --top {top} {defines} {plusargs} --seed {seed} --threads 1 --build-threads 0 --cache {cache}
 
+# File that poppy leaves beside an image in its cache once it has given up the image's fast
+# form. Every later run of that image takes about twice the processor time, so the runner
+# deletes a marked image and the next run builds it again.
+SIM_SLOW_MARK ?= *.slow
+
 # Extra simulator options for a run from a random two-state initial state of the design
 SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module {dut}
 
