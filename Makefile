@@ -94,7 +94,8 @@ lint-slang-units-%:
 
 # Self-checking unit and top-level tests
 test: $(PY)
-	CUR_SIM='$(SIM_CMD)' CUR_SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' $(PY) dv/run_tests.py $(TEST_ARGS)
+	CUR_SIM='$(SIM_CMD)' CUR_SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' CUR_SIM_SLOW_MARK='$(SIM_SLOW_MARK)' \
+	  $(PY) dv/run_tests.py $(TEST_ARGS)
 
 # Elaboration checks: latches, loops, undriven and multiply driven nets
 elab:
@@ -133,7 +134,8 @@ deep-bag:
 
 # Top-level run of one bag of 2^24 indices on the smallest build, outside CI
 deep-bag-top: $(PY)
-	CUR_SIM='$(SIM_CMD)' $(PY) dv/run_tests.py --outside-ci --no-unit --only deep_bag_top $(TEST_ARGS)
+	CUR_SIM='$(SIM_CMD)' CUR_SIM_SLOW_MARK='$(SIM_SLOW_MARK)' $(PY) dv/run_tests.py --outside-ci --no-unit \
+	  --only deep_bag_top $(TEST_ARGS)
 
 # One-line RTL faults on copies of the tree
 mutants: $(PY)

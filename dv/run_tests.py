@@ -44,6 +44,9 @@ CELL_MODELS = []
 # Results of the top-level runs, for --record
 RECORDS = []
 
+# Groups whose images were built again after the simulator marked them slow
+SLOW_GROUPS = []
+
 
 def simulator_command(files, defines, plusargs, seed, workdir, cache, extra=""):
     """The one place that names the simulator: the CUR_SIM template from the environment."""
@@ -84,6 +87,23 @@ def drop_images(group, log):
                for folder, _, names in os.walk(path) for name in names)
     shutil.rmtree(path, ignore_errors=True)
     log(f"  images of {group} deleted ({size / 1e6:.0f} MB)")
+
+
+def drop_slow_images(group, log):
+    """Delete a group's images if the simulator has marked them for its slower form; True if so.
+
+    Every later run of a marked image takes about twice the processor time, so the whole image
+    goes and the group's next run builds it again. CUR_SIM_SLOW_MARK is the marker's file pattern.
+    """
+    pattern = os.environ.get("CUR_SIM_SLOW_MARK")
+    path = os.path.join(BUILD_DIR, "cache", group)
+    if not pattern or not glob.glob(os.path.join(path, pattern)):
+        return False
+    shutil.rmtree(path, ignore_errors=True)
+    os.makedirs(path, exist_ok=True)
+    SLOW_GROUPS.append(group)
+    log(f"  images of {group} were marked for the slower form; deleted, so the next run builds them again")
+    return True
 
 
 def load_times():
@@ -400,9 +420,10 @@ class Scheduler:
     run of its group.
     """
 
-    def __init__(self, jobs, group_done=None):
+    def __init__(self, jobs, group_done=None, group_slow=None):
         self.jobs = jobs
         self.group_done = group_done
+        self.group_slow = group_slow
         self.cond = threading.Condition()
         self.pending = []
         self.running = 0
@@ -447,8 +468,13 @@ class Scheduler:
                 self.left[item["group"]] -= 1
                 finished = item["group"] is not None and not self.left[item["group"]]
                 if item["group"] is not None:
-                    self.warm.add(item["group"])
                     self.warming.discard(item["group"])
+
+                    # Let the next run of a group whose image was dropped build it alone
+                    if self.group_slow and self.group_slow(item["group"]):
+                        self.warm.discard(item["group"])
+                    else:
+                        self.warm.add(item["group"])
                 self.cond.notify_all()
             if finished and self.group_done:
                 self.group_done(item["group"])
@@ -571,7 +597,8 @@ def main():
 
     results = []
     measured = []
-    scheduler = Scheduler(args.jobs, group_done=lambda group: drop_images(group, log))
+    scheduler = Scheduler(args.jobs, group_done=lambda group: drop_images(group, log),
+                          group_slow=lambda group: drop_slow_images(group, log))
 
     def report(name, ok, msg):
         with lock:
@@ -658,6 +685,9 @@ def main():
     if args.record:
         with open(args.record, "w") as f:
             json.dump(RECORDS, f, indent=1)
+
+    log(f"groups whose images were built again after the simulator marked them slow: {len(SLOW_GROUPS)}"
+        + (f" ({', '.join(SLOW_GROUPS)})" if SLOW_GROUPS else ""))
 
     passed = sum(1 for _, ok, _ in results if ok)
     failed = [(n, m) for n, ok, m in results if not ok and n not in known]
