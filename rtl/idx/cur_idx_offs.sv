@@ -439,12 +439,23 @@ module cur_idx_offs #(
     end
   end
 
-  // Subtract the low halves
-  logic          c1_valid_q;
-  token_t        c1_q;
-  logic   [63:0] prev_q;
-  logic   [63:0] c1_prev_q;
-  logic   [32:0] c1_low_q;
+  // Subtract the low halves and compare the high halves
+  localparam int unsigned HalfW = 32;
+
+  logic               c1_valid_q;
+  token_t             c1_q;
+  logic   [     63:0] prev_q;
+  logic   [  HalfW:0] prev_high_plus_one_q;
+  logic   [     63:0] c1_prev_q;
+  logic   [  HalfW:0] c1_low_q;
+  logic               c1_high_less_q;
+  logic               c1_high_equal_q;
+  logic               c1_high_equal_plus_one_q;
+  logic   [HalfW-1:0] value_high;
+  logic   [HalfW-1:0] prev_high;
+
+  assign value_high = token.value[63:HalfW];
+  assign prev_high  = prev_q[63:HalfW];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -454,21 +465,33 @@ module cur_idx_offs #(
     end
   end
 
+  // Keep the high half plus one beside the previous offset, with its carry, so that an all-ones
+  // high half never matches
   always_ff @(posedge clk_i) begin
     if (token_valid) begin
-      c1_q      <= token;
-      c1_prev_q <= prev_q;
-      c1_low_q  <= {1'b0, token.value[31:0]} - {1'b0, prev_q[31:0]};
-      if (token.kind == TokElem) prev_q <= token.value;
+      c1_q                     <= token;
+      c1_prev_q                <= prev_q;
+      c1_low_q                 <= {1'b0, token.value[HalfW-1:0]} - {1'b0, prev_q[HalfW-1:0]};
+      c1_high_less_q           <= value_high < prev_high;
+      c1_high_equal_q          <= value_high == prev_high;
+      c1_high_equal_plus_one_q <= {1'b0, value_high} == prev_high_plus_one_q;
+      if (token.kind == TokElem) begin
+        prev_q               <= token.value;
+        prev_high_plus_one_q <= {1'b0, value_high} + 1'b1;
+      end
     end
   end
 
-  // Subtract the high halves and check
+  // Check the bag
   logic              c2_valid_q;
   token_t            c2_q;
   logic   [    63:0] c2_prev_q;
-  logic   [    32:0] c2_low_q;
-  logic   [    32:0] high;
+  logic   [ HalfW:0] c2_low_q;
+  logic              c2_high_less_q;
+  logic              c2_high_equal_q;
+  logic              c2_high_equal_plus_one_q;
+  logic              order_error;
+  logic              high_match;
   logic              dead_q;
   logic   [SeqW-1:0] dead_seq_q;
   logic              bag_push;
@@ -486,13 +509,21 @@ module cur_idx_offs #(
 
   always_ff @(posedge clk_i) begin
     if (c1_valid_q) begin
-      c2_q      <= c1_q;
-      c2_prev_q <= c1_prev_q;
-      c2_low_q  <= c1_low_q;
+      c2_q                     <= c1_q;
+      c2_prev_q                <= c1_prev_q;
+      c2_low_q                 <= c1_low_q;
+      c2_high_less_q           <= c1_high_less_q;
+      c2_high_equal_q          <= c1_high_equal_q;
+      c2_high_equal_plus_one_q <= c1_high_equal_plus_one_q;
     end
   end
 
-  assign high = {1'b0, c2_q.value[63:32]} - {1'b0, c2_prev_q[63:32]} - 33'(c2_low_q[32]);
+  // Take the low borrow into the high compares
+  // The high halves are compared a stage early and never subtracted, so that no carry chain
+  // runs into the bag check. With a borrow the offsets are out of order when the high half is
+  // at most the previous one, and the high halves match when it is one more.
+  assign order_error = c2_low_q[HalfW] ? (c2_high_less_q || c2_high_equal_q) : c2_high_less_q;
+  assign high_match  = c2_low_q[HalfW] ? c2_high_equal_plus_one_q : c2_high_equal_q;
 
   always_comb begin
     bag_push      = 1'b0;
@@ -508,11 +539,11 @@ module cur_idx_offs #(
         TokElem: begin
           if (c2_q.elem != '0) begin
             bag_push = 1'b1;
-            if (high[32]) begin
+            if (order_error) begin
               bag_in.last   = 1'b1;
               bag_in.status = StatusOffsetOrder;
               ends_job      = 1'b1;
-            end else if ((high[31:0] != '0) || (c2_low_q[31:0] > 32'(MaxBagLen))) begin
+            end else if (!high_match || (c2_low_q[HalfW-1:0] > HalfW'(MaxBagLen))) begin
               bag_in.last   = 1'b1;
               bag_in.status = StatusBagTooLong;
               ends_job      = 1'b1;
@@ -572,6 +603,21 @@ module cur_idx_offs #(
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
+  logic [64:0] offset_step;
+
+  assign offset_step = {1'b0, c2_q.value} - {1'b0, c2_prev_q};
+
+  a_high_compare :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      c2_valid_q && (c2_q.kind == TokElem) && (c2_q.elem != '0) |->
+      (order_error == offset_step[64]) && (high_match == (offset_step[64:HalfW] == '0)));
+
+  a_bag_too_long :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bag_push && (c2_q.kind == TokElem) && (c2_q.elem != '0) |->
+      (bag_in.status == StatusBagTooLong)
+      == (!offset_step[64] && (offset_step[63:0] > 64'(MaxBagLen))));
+
   a_bag_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bag_push |-> bag_fifo_ready);
 
