@@ -59,9 +59,10 @@ ifneq ($(filter $(DESIGN_NAME),$(PNR_MACRO_UNITS)),)
 export CORE_UTILIZATION = 20
 endif
 
-# Repair hold in the index unit to 20 ps over the library's figure. Repaired to 0 ps after global
-# routing, its register files' write data pins lost up to 6 ps at BC to the detailed routes.
-ifeq ($(DESIGN_NAME),cur_unit_idx)
+# Repair hold in both index units to 20 ps over the library's figure. Repaired to 0 ps after
+# global routing, their register files' write data pins lost up to 6 ps at BC to the detailed
+# routes.
+ifneq ($(filter $(DESIGN_NAME),$(PNR_MACRO_UNITS)),)
 export HOLD_SLACK_MARGIN = 20
 endif
 
