@@ -51,6 +51,7 @@ echo "coverage: ${#runs[@]} runs on the $(echo $builds | sed 's/ /, /g') builds,
 # start stays at -O0 and the simulator's runtime library at -O1. The model's hundred or so files
 # are joined into four of each kind, because each file otherwise loads the precompiled header of
 # the whole model, and the default build's compile took 403 s of processor time instead of 340 s.
+# The configuration file turns off line and branch coverage outside the RTL.
 build_one() {
   local b=$1
   local files=rtl/cur_sls_infer.f
@@ -72,7 +73,7 @@ build_one() {
     --build-jobs "$2" --output-groups "$COV_GROUPS" \
     -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
     --Mdir "$COV_DIR/$b/obj" -o sim --top-module tb_top $defines \
-    -f "$files" -f dv/tb/tb.f $cover dv/coverage/cover_cache.sv \
+    dv/coverage/coverage.vlt -f "$files" -f dv/tb/tb.f $cover dv/coverage/cover_cache.sv \
     dv/coverage/cover_cache_internal.sv >"$COV_DIR/$b/build.log" 2>&1
 }
 
