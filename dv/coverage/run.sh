@@ -182,6 +182,7 @@ for entry in "${runs[@]}"; do
 done
 
 # Summarize each variant on its own
+variant_data=()
 for variant in infer train; do
   data=()
   for dir in "$COV_DIR"/runs/*/; do
@@ -195,6 +196,7 @@ for variant in infer train; do
   cover=dv/coverage/cover.sv
   [ "$variant" = train ] && cover=dv/coverage/cover_train.sv
   verilator_coverage --write "$COV_DIR/merged_$variant.dat" "${data[@]}"
+  variant_data+=("$COV_DIR/merged_$variant.dat")
   "$PY" dv/coverage/summary.py "$COV_DIR/merged_$variant.dat" --exclusions dv/coverage/exclusions.txt \
     --waivers dv/coverage/cover_waivers.txt --part --cover-file "$cover" --cover-file dv/coverage/cover_cache.sv \
     --cover-file dv/coverage/cover_cache_internal.sv \
@@ -202,10 +204,11 @@ for variant in infer train; do
   grep -E "^(total|cover points)" "$COV_DIR/summary_$variant.txt" || true
 done
 
-# Merge both variants and summarize
+# Merge both variants and summarize. The merge of the two variants' merged files is the same,
+# byte for byte, as that of all runs, and reads each run's data once instead of twice.
 echo "coverage: merging ${#runs[@]} runs"
 set +e
-verilator_coverage --write "$COV_DIR/merged.dat" "$COV_DIR"/runs/*/coverage.dat &&
+verilator_coverage --write "$COV_DIR/merged.dat" "${variant_data[@]}" &&
   verilator_coverage --write-info "$COV_DIR/coverage.info" "$COV_DIR/merged.dat" &&
   "$PY" dv/coverage/summary.py "$COV_DIR/merged.dat" --exclusions dv/coverage/exclusions.txt --waivers dv/coverage/cover_waivers.txt \
     --missed "$COV_DIR/missed.txt" | tee "$COV_DIR/summary.txt"
