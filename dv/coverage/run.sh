@@ -7,7 +7,7 @@ COV_DIR=${COV_DIR:-build/cov}
 COV_JOBS=${COV_JOBS:-$(nproc)}
 COV_RUNS=${COV_RUNS:-dv/coverage/runs.txt}
 COV_OPT=${COV_OPT:--Og}
-COV_OPT_TRAIN=${COV_OPT_TRAIN:--O1}
+COV_OPT_TRAIN=${COV_OPT_TRAIN:--Og}
 COV_GROUPS=${COV_GROUPS:-4}
 PY=${PY:-python3}
 ERROR_LINES='error|killed|no space|fatal|internal compiler error|segmentation fault'
@@ -45,13 +45,13 @@ fi
 builds=$(printf '%s\n' "${runs[@]}" | awk '{print $2}' | sort -u)
 echo "coverage: ${#runs[@]} runs on the $(echo $builds | sed 's/ /, /g') builds, $COV_JOBS at a time"
 
-# Build one binary per build. The inference model's code is compiled at -Og, which takes about
-# half the compile time of -O1 for a fifth more run time, and the training model's at -O1, where
-# -Og saved too little compile time (see Verification, Coverage). The code that runs once at the
-# start stays at -O0 and the simulator's runtime library at -O1. The model's hundred or so files
-# are joined into four of each kind, because each file otherwise loads the precompiled header of
-# the whole model, and the default build's compile took 403 s of processor time instead of 340 s.
-# The configuration file turns off line and branch coverage outside the RTL.
+# Build one binary per build. Both models' code is compiled at -Og, which for the training model
+# takes two thirds of the compile time of -O1 for about a tenth more run time (see Verification,
+# Coverage). The code that runs once at the start stays at -O0 and the simulator's runtime library
+# at -O1. The model's hundred or so files are joined into four of each kind, because each file
+# otherwise loads the precompiled header of the whole model, and the default build's compile took
+# 403 s of processor time instead of 340 s. The configuration file turns off line and branch
+# coverage outside the RTL.
 build_one() {
   local b=$1
   local files=rtl/cur_sls_infer.f
