@@ -315,11 +315,53 @@ and the constant function ``desc_keep`` of ``cur_regs`` runs only at elaboration
 is waived (``dv/coverage/cover_waivers.txt`` is empty), and the summary fails on a waiver of a
 point that is hit or that the data does not hold.
 
-The inference model's C++ is compiled at -Og (``COV_OPT``), which takes 348 s against 624 s at
--O1 for about a fifth more run time, and the training model's at -O1 (``COV_OPT_TRAIN``), where
--Og saved only 45 s of 564 s. The summary is in ``build/cov/summary.txt`` and the missed points in
-``build/cov/missed.txt``, with a summary for each variant beside them. These figures are from the
-coverage stage of the 2-core CI run:
+The configuration file ``dv/coverage/coverage.vlt`` turns off line and branch coverage in the
+testbench, the cover modules, the property files of ``formal/`` and the simulator's standard
+package, because only the RTL's lines and branches count. The cover properties and covergroups
+of the cover modules are still counted. The file takes about 17% of the counters out of the
+inference model and 14% out of the training model, and the merged data holds the same RTL lines,
+branches and cover points with the same hits as without it.
+
+Both models are compiled at -Og (``COV_OPT`` and ``COV_OPT_TRAIN``), the code that runs once at
+the start at -O0 and the simulator's runtime library at -O1. With the configuration file in
+place, ``make coverage`` compiled the training model in 163 s of processor time at -Og against
+248 s at -O1 (``COV_OPT_TRAIN=-O1`` with ``COV_RUNS`` set to the 13 training runs), and the 13
+runs took 179 s against 161 s. The inference model was measured earlier at 348 s of compile time
+at -Og against 624 s at -O1, for about a fifth more run time. The models keep
+``--x-initial unique``, because ``random_init`` starts from random register values.
+
+The table gives the processor time of ``make coverage`` with ``COV_JOBS=2`` on two cores, in
+seconds, before and after the configuration file and -Og for the training model. The runs' times
+are the sums of the runner's figures for each run, and the rest is the runner's own work (the
+scenarios and the reference model), the merges and the summaries. Other jobs shared the machine,
+more heavily during the second run, whose runs took twice their processor time in wall-clock
+time against 1.2 times in the first, and this shows in the run times. An earlier run with the
+same compile settings under lighter load took 693 s, with 159 s and 179 s of runs.
+
+.. csv-table::
+   :header: Step, Before, After
+
+   "Inference model, compile", 149, 141
+   "Inference model, 32 runs", 159, 172
+   "Training model, compile", 255, 167
+   "Training model, 13 runs", 167, 203
+   "Rest", 46, 45
+   "Whole stage", 775, 728
+   "Wall-clock time", 9 min 32 s, 11 min 16 s
+
+The two settings were then run again back to back in the same way. The old settings took 818 s
+(13 min 55 s), with 172 s and 175 s of runs, and the new ones 695 s (9 min 34 s), with 156 s and
+180 s of runs.
+
+A compiler cache does not pay within one CI run, which starts from an empty cache. The two models
+share no generated code, and the five files of the runtime library, the only code that both
+compile, are compiled by both builds at once, so neither finds the other's objects. Each run
+takes between 0.6 and 1.4 times the processor time it takes under the test stage's simulator, so
+no run is slow under Verilator alone.
+
+The summary is in ``build/cov/summary.txt`` and the missed points in ``build/cov/missed.txt``,
+with a summary for each variant beside them. These figures are from ``make coverage``, and they
+are the same before and after the changes above:
 
 .. csv-table::
    :header: Runs, Lines, Branches, Cover points
