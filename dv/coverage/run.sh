@@ -7,7 +7,7 @@ COV_DIR=${COV_DIR:-build/cov}
 COV_JOBS=${COV_JOBS:-$(nproc)}
 COV_RUNS=${COV_RUNS:-dv/coverage/runs.txt}
 COV_OPT=${COV_OPT:--Og}
-COV_OPT_TRAIN=${COV_OPT_TRAIN:--O1}
+COV_OPT_TRAIN=${COV_OPT_TRAIN:--Og}
 COV_GROUPS=${COV_GROUPS:-4}
 PY=${PY:-python3}
 ERROR_LINES='error|killed|no space|fatal|internal compiler error|segmentation fault'
@@ -45,12 +45,13 @@ fi
 builds=$(printf '%s\n' "${runs[@]}" | awk '{print $2}' | sort -u)
 echo "coverage: ${#runs[@]} runs on the $(echo $builds | sed 's/ /, /g') builds, $COV_JOBS at a time"
 
-# Build one binary per build. The inference model's code is compiled at -Og, which takes about
-# half the compile time of -O1 for a fifth more run time, and the training model's at -O1, where
-# -Og saved too little compile time (see Verification, Coverage). The code that runs once at the
-# start stays at -O0 and the simulator's runtime library at -O1. The model's hundred or so files
-# are joined into four of each kind, because each file otherwise loads the precompiled header of
-# the whole model, and the default build's compile took 403 s of processor time instead of 340 s.
+# Build one binary per build. Both models' code is compiled at -Og, which for the training model
+# takes two thirds of the compile time of -O1 for about a tenth more run time (see Verification,
+# Coverage). The code that runs once at the start stays at -O0 and the simulator's runtime library
+# at -O1. The model's hundred or so files are joined into four of each kind, because each file
+# otherwise loads the precompiled header of the whole model, and the default build's compile took
+# 403 s of processor time instead of 340 s. The configuration file turns off line and branch
+# coverage outside the RTL.
 build_one() {
   local b=$1
   local files=rtl/cur_sls_infer.f
@@ -72,7 +73,7 @@ build_one() {
     --build-jobs "$2" --output-groups "$COV_GROUPS" \
     -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
     --Mdir "$COV_DIR/$b/obj" -o sim --top-module tb_top $defines \
-    -f "$files" -f dv/tb/tb.f $cover dv/coverage/cover_cache.sv \
+    dv/coverage/coverage.vlt -f "$files" -f dv/tb/tb.f $cover dv/coverage/cover_cache.sv \
     dv/coverage/cover_cache_internal.sv >"$COV_DIR/$b/build.log" 2>&1
 }
 
@@ -181,6 +182,7 @@ for entry in "${runs[@]}"; do
 done
 
 # Summarize each variant on its own
+variant_data=()
 for variant in infer train; do
   data=()
   for dir in "$COV_DIR"/runs/*/; do
@@ -194,6 +196,7 @@ for variant in infer train; do
   cover=dv/coverage/cover.sv
   [ "$variant" = train ] && cover=dv/coverage/cover_train.sv
   verilator_coverage --write "$COV_DIR/merged_$variant.dat" "${data[@]}"
+  variant_data+=("$COV_DIR/merged_$variant.dat")
   "$PY" dv/coverage/summary.py "$COV_DIR/merged_$variant.dat" --exclusions dv/coverage/exclusions.txt \
     --waivers dv/coverage/cover_waivers.txt --part --cover-file "$cover" --cover-file dv/coverage/cover_cache.sv \
     --cover-file dv/coverage/cover_cache_internal.sv \
@@ -201,10 +204,11 @@ for variant in infer train; do
   grep -E "^(total|cover points)" "$COV_DIR/summary_$variant.txt" || true
 done
 
-# Merge both variants and summarize
+# Merge both variants and summarize. The merge of the two variants' merged files is the same,
+# byte for byte, as that of all runs, and reads each run's data once instead of twice.
 echo "coverage: merging ${#runs[@]} runs"
 set +e
-verilator_coverage --write "$COV_DIR/merged.dat" "$COV_DIR"/runs/*/coverage.dat &&
+verilator_coverage --write "$COV_DIR/merged.dat" "${variant_data[@]}" &&
   verilator_coverage --write-info "$COV_DIR/coverage.info" "$COV_DIR/merged.dat" &&
   "$PY" dv/coverage/summary.py "$COV_DIR/merged.dat" --exclusions dv/coverage/exclusions.txt --waivers dv/coverage/cover_waivers.txt \
     --missed "$COV_DIR/missed.txt" | tee "$COV_DIR/summary.txt"
