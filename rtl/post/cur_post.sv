@@ -221,9 +221,14 @@ module cur_post #(
 
   // Hold the lines in a RAM until the reciprocal copies are ready. Every slice of the RAM has
   // its own write and read pointers, kept apart in synthesis, so that no pointer drives the
-  // address pins of every macro, and the read pointer needs no subtraction.
+  // address pins of every macro, and the read pointer needs no subtraction. The register files'
+  // read data arrives late in the cycle, so it is registered before the multipliers, and the
+  // read runs one word ahead to keep the line's latency.
+  localparam int unsigned ReadLead = LineLat - 2;
+
   logic   [DelayBits-1:0]             delay_wdata;
   logic   [DelayBits-1:0]             delayed;
+  logic   [DelayBits-1:0]             delayed_q;
   stage_t                             delayed_meta;
   stage_t                             meta_q       [MulLat];
   logic   [ LineBits-1:0]             scaled;
@@ -234,7 +239,7 @@ module cur_post #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_ptr_q <= '0;
-      read_ptr_q  <= {Slices{DelayW'(DelayWords - LineLat + 1)}};
+      read_ptr_q  <= {Slices{DelayW'(DelayWords - ReadLead)}};
     end else if (advance) begin
       for (int unsigned slice = 0; slice < Slices; slice++) begin
         write_ptr_q[slice] <= write_ptr_q[slice] + 1'b1;
@@ -263,7 +268,11 @@ module cur_post #(
     );
   end
 
-  assign delayed_meta = delayed[LineBits+:MetaW];
+  always_ff @(posedge clk_i) begin
+    if (advance) delayed_q <= delayed;
+  end
+
+  assign delayed_meta = delayed_q[LineBits+:MetaW];
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
@@ -276,7 +285,7 @@ module cur_post #(
     cur_fp_mul u_mul (
         .clk_i(clk_i),
         .en_i (advance),
-        .a_i  (delayed[lane*32+:32]),
+        .a_i  (delayed_q[lane*32+:32]),
         .b_i  (recip_copy_q[lane/GroupLanes]),
         .y_o  (scaled[lane*32+:32])
     );
@@ -450,7 +459,7 @@ module cur_post #(
       |-> rounded[24] || rounded[23]);
   a_delay_distance :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write_ptr_q[0] - read_ptr_q[0] == DelayW'(LineLat - 1));
+      write_ptr_q[0] - read_ptr_q[0] == DelayW'(ReadLead));
   for (genvar slice = 1; slice < Slices; slice++) begin : g_slice_checks
     a_slice_pointers :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
