@@ -329,41 +329,13 @@ inference model and 14% out of the training model, and the merged data holds the
 branches and cover points with the same hits as without it.
 
 Both models are compiled at -Og (``COV_OPT`` and ``COV_OPT_TRAIN``), the code that runs once at
-the start at -O0 and the simulator's runtime library at -O1. With the configuration file in
-place, ``make coverage`` compiled the training model in 163 s of processor time at -Og against
-248 s at -O1 (``COV_OPT_TRAIN=-O1`` with ``COV_RUNS`` set to the 13 training runs), and the 13
-runs took 179 s against 161 s. The inference model was measured earlier at 348 s of compile time
-at -Og against 624 s at -O1, for about a fifth more run time. The models keep
-``--x-initial unique``, because ``random_init`` starts from random register values.
-
-The table gives the processor time of ``make coverage`` with ``COV_JOBS=2`` on two cores, in
-seconds, before and after the configuration file and -Og for the training model. The runs' times
-are the sums of the runner's figures for each run, and the rest is the runner's own work (the
-scenarios and the reference model), the merges and the summaries. Other jobs shared the machine,
-more heavily during the second run, whose runs took twice their processor time in wall-clock
-time against 1.2 times in the first, and this shows in the run times. An earlier run with the
-same compile settings under lighter load took 693 s, with 159 s and 179 s of runs.
-
-.. csv-table::
-   :header: Step, Before, After
-
-   "Inference model, compile", 149, 141
-   "Inference model, 32 runs", 159, 172
-   "Training model, compile", 255, 167
-   "Training model, 13 runs", 167, 203
-   "Rest", 46, 45
-   "Whole stage", 775, 728
-   "Wall-clock time", 9 min 32 s, 11 min 16 s
-
-The two settings were then run again back to back in the same way. The old settings took 818 s
-(13 min 55 s), with 172 s and 175 s of runs, and the new ones 695 s (9 min 34 s), with 156 s and
-180 s of runs.
-
-A compiler cache does not pay within one CI run, which starts from an empty cache. The two models
-share no generated code, and the five files of the runtime library, the only code that both
-compile, are compiled by both builds at once, so neither finds the other's objects. Each run
-takes between 0.6 and 1.4 times the processor time it takes under the test stage's simulator, so
-no run is slow under Verilator alone.
+the start at -O0 and the simulator's runtime library at -O1. At -Og the training model compiled
+in 163 s of processor time against 248 s at -O1, and its 13 runs took 179 s against 161 s. The
+models keep ``--x-initial unique``, because ``random_init`` starts from random register values.
+A compiler cache does not pay within one CI run, because the two models share no generated code
+but the runtime library, which both builds compile at the same time. With ``COV_JOBS=2`` on two
+cores, ``make coverage`` took 695 s of processor time, against 818 s with the settings before
+the configuration file and -Og for the training model, in a pair of runs made back to back.
 
 The summary is in ``build/cov/summary.txt`` and the missed points in ``build/cov/missed.txt``,
 with a summary for each variant beside them. These figures are from ``make coverage``, and they
@@ -427,26 +399,12 @@ failure line, then at doubling gaps until the kill has been read. A killed test 
 within a fraction of a second of its kill. The rows start longest first by
 ``dv/mutants/mutants_times.txt``, which gives each row's seconds to its kill or proof.
 
-The largest share of the stage's processor time goes to the few tests that run to their cycle
-watchdog. The simulator builds its image as the run goes, so a test killed early builds only part
-of it. These figures were measured with ``MUTANT_JOBS=1`` on one core of a loaded machine, and
-they vary by about 10% from run to run. The whole stage counts every process, also the
-simulations that lose their parent when a test is stopped at its kill:
-
-.. csv-table::
-   :header: Part, Processor time
-
-   Copy of the tree and the fault, under 0.1 s a mutant
-   Build check of each variant, about 0.4 s a mutant
-   "Test runs up to the kill, image builds included", "181 s, 75 s of it in m56, m49 and m07"
-   Proof of m02, "5.7 s synthesis, 15.5 s equivalence checker, 3.2 s Yosys"
-   Proof of m20, "3.4 s synthesis, 8.2 s equivalence checker, 0.7 s Yosys"
-   Whole stage, "266 s (308 s before the early stop)"
-
-A passing run of ``sum_random_a`` on the reduced build took about 5 s more with a new image than
-with its image kept. A copy of the unmutated tree's image saved nothing for a mutant, though (m07
-took 11 s either way), so every mutant builds its own. Tools, Mutants, gives the simulator and
-proof settings that were tried.
+Most of the stage's processor time goes to the three tests that run to their cycle watchdog
+(m56, m49 and m07). The simulator builds its image as a run goes, so every mutant builds its own,
+and a test killed early builds only part of it. The two proofs take about 25 s and 12 s. With
+``MUTANT_JOBS=1`` on one core, the stage took 266 s of processor time, against 308 s before the
+early stop, counting also the simulations that lose their parent when a test is stopped at its
+kill.
 
 ``make planted`` applies the 14 planted bugs of ``dv/mutants/planted.tsv`` to copies of the tree
 and runs each against the test named in its row. They are deliberate test bugs, never applied to
