@@ -814,8 +814,8 @@ CaDiCaL in place of its own SAT solver.
    ``split_credit credit``, abc ``bmc3``, 5 s, 6 s
    ``hazard_own cover``, ``smtbmc`` Bitwuzla, under 1 s, under 1 s
 
-Both runs were made with ``FORMAL_JOBS=2 taskset -c 6,7 /usr/bin/time -v
-make -s formal`` on a machine shared with other work. The tasks took 936 s of
+Both runs were made with ``FORMAL_JOBS=2 make formal``, pinned to two cores of
+a machine shared with other work. The tasks took 936 s of
 processor time in all before and 812 s after, 13 % less. ``/usr/bin/time``
 counted 950 s and 825 s of user and system time, and 9 min 5 s and 7 min 20 s
 of wall-clock time. The machine was busier during the second run, with a load
