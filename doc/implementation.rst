@@ -83,6 +83,12 @@ Keep these cuts when you change the RTL:
   with the carry into the high half last. The update unit's job control (``row_addr_q`` in
   ``cur_update_ctl_job``) adds the cross terms and the low base in 16-bit halves with their
   carries a stage later, and reads the table and state bases from the job table a cycle ahead.
+* The index unit's offset check compares the high halves of each 64-bit offset with those of
+  the previous offset (less, equal, and equal to the previous plus one, which is kept with it)
+  beside the subtraction of the low halves, so the bag check only picks between these bits by
+  the low borrow and no carry chain runs into it.
+* The post unit registers its delay line's read data before the mean multipliers and reads the
+  line one word ahead, because the register files' read data arrives late in the cycle.
 * The hazard table hashes a row index with one parity a bit over masks worked out at
   elaboration, which synthesis builds as balanced XOR trees.
 * The splitter chooses a chunk's reducer in two cycles (``cur_split_grant``). The first
@@ -236,7 +242,7 @@ pin edge and no area. Every unit is laid out with these settings of ``syn/pnr/co
      - 50, and 20 for both index units
      - room for the index units' register files (97 in the inference unit) with their halos
    * - ``HOLD_SLACK_MARGIN``
-     - 20 ps for the inference index unit
+     - 20 ps for both index units
      - detailed routing takes up to 6 ps of the hold margin that repair leaves at a register file's data pin
 
 The units on the 170 um die are ``glue``, ``regs``, ``split``, ``gather``, ``reduce``, ``post``,
@@ -266,15 +272,15 @@ The reduced inference build (``make pnr-report``):
 
    ``glue``, "11 / 2 / 0", 0.0%, +1022.8 / +68.1, +1022.8 / +31.5, pass
    ``regs``, "27,041 / 4,485 / 0", 12.3%, +468.6 / +76.0, +763.2 / +36.7, pass
-   ``idx``, "158,361 / 30,913 / 97", 21.3%, +10.8 / +20.8, +647.6 / +8.1, pass
+   ``idx``, "160,497 / 30,856 / 97", 21.5%, +72.7 / +72.3, +678.4 / +16.8, pass
    ``split``, "12,943 / 2,059 / 2", 8.2%, +80.1 / +21.2, +661.8 / +25.3, pass
    ``gather``, "25,911 / 5,377 / 0", 13.2%, +183.2 / +61.6, +838.8 / +26.6, pass
-   ``rob``, "56,617 / 11,369 / 8", 53.3%, +300.3 / +72.0, +805.0 / +15.9, pass
+   ``rob``, "56,245 / 11,373 / 8", 53.2%, +171.7 / +65.2, +767.1 / +17.0, pass
    ``cache``, "153,997 / 38,025 / 10", 54.6%, +273.6 / +29.7, +722.8 / +19.1, pass
    ``unpack``, "101,279 / 12,647 / 0", 53.4%, +174.6 / +60.2, +904.0 / +24.4, pass
    ``reduce``, "30,667 / 5,920 / 4", 19.2%, +124.1 / +66.9, +610.0 / +27.7, pass
    ``merge``, "60,052 / 9,528 / 30", 51.6%, +76.7 / +43.2, +720.0 / +15.4, pass
-   ``post``, "47,282 / 5,859 / 9", 25.5%, +206.0 / +43.5, +784.5 / +28.7, pass
+   ``post``, "51,156 / 6,257 / 9", 26.9%, +175.7 / +33.1, +784.8 / +28.7, pass
    ``out_stream``, "5,715 / 722 / 0", 2.2%, +907.3 / +48.5, +979.5 / +41.4, pass
 
 The reduced training build (``make pnr-report PNR_BUILD=train_reduced``) also holds the units
@@ -285,7 +291,7 @@ The reduced training build (``make pnr-report PNR_BUILD=train_reduced``) also ho
    :header: Unit, Cells / flops / macros, Utilization, WC setup / hold (ps), BC setup / hold (ps), Equivalence
 
    ``train_regs``, "32,226 / 5,775 / 0", 15.0%, +349.1 / +57.3, +714.2 / +37.0, pass
-   ``train_idx``, "195,751 / 39,000 / 101", 21.5%, +34.7 / +64.4, +602.7 / +10.2, pass
+   ``train_idx``, "200,359 / 38,942 / 101", 21.7%, +13.7 / +69.3, +634.4 / +15.8, pass
    ``train_out_axi``, "58,895 / 10,196 / 3", 30.8%, +282.3 / +53.5, +881.3 / +21.4, pass
    ``train_update_front``, "53,345 / 11,755 / 12", 40.3%, +203.2 / +39.3, +715.6 / +10.9, pass
    ``train_update_adagrad``, "133,738 / 28,704 / 12", 58.3%, +82.0 / +24.5, +634.9 / +12.6, pass
@@ -420,8 +426,8 @@ A unit alone is timed with the constraints' port budgets on every port, which is
 inside its build, and the units on a fixed die are far larger than they need to be, so unit
 figures are no prediction of the whole build's layout. The whole reduced builds have not been
 laid out, and their synthesized netlists have not been proved equal to the RTL (see Netlist
-sign-off). The layouts with the thinnest margins are the index unit (WC setup +10.8 ps, after
-its hold margin of 20 ps) and the row path's control (WC hold +4.6 ps).
+sign-off). The layouts with the thinnest margins are the row path's control (WC hold +4.6 ps)
+and the training index unit (WC setup +13.7 ps, after its hold margin of 20 ps).
 
 The default inference build misses the clock in synthesis by 52 ps and the reduced inference
 build meets it with no margin (see Synthesis). The Adagrad control and the whole row path miss

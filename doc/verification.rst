@@ -338,15 +338,15 @@ cores, ``make coverage`` took 695 s of processor time, against 818 s with the se
 the configuration file and -Og for the training model, in a pair of runs made back to back.
 
 The summary is in ``build/cov/summary.txt`` and the missed points in ``build/cov/missed.txt``,
-with a summary for each variant beside them. These figures are from ``make coverage``, and they
-are the same before and after the changes above:
+with a summary for each variant beside them. These figures are from the coverage stage of the
+8-core CI run of this release:
 
 .. csv-table::
    :header: Runs, Lines, Branches, Cover points
 
-   "Merged, 45 runs", "99.2% (5,054 of 5,096)", "98.2% (1,903 of 1,938)", 203 of 203
-   "Inference, 32 runs", "99.0% (3,393 of 3,428)", "96.6% (1,237 of 1,280)", 171 of 178
-   "Training, 13 runs", "96.5% (4,874 of 5,052)", "94.5% (1,820 of 1,926)", 50 of 66
+   "Merged, 45 runs", "99.2% (5,066 of 5,108)", "98.2% (1,909 of 1,944)", 203 of 203
+   "Inference, 32 runs", "99.0% (3,405 of 3,440)", "96.7% (1,243 of 1,286)", 171 of 178
+   "Training, 13 runs", "96.5% (4,886 of 5,064)", "94.5% (1,825 of 1,932)", 50 of 66
 
 Formal proofs and models
 ========================
