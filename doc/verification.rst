@@ -274,11 +274,17 @@ free. The test stage takes every free job, and each stage that ends hands its jo
 many short runs that can fill any core. The coverage stage builds its two simulations side by
 side, so for the length of its builds it runs one process more than it holds.
 
-When a stage ends, its log and wall time are printed, and the run ends with a line ``N passed, N
-failed`` that counts each test and each other stage. CI prints the free disk and the available
-memory when it starts and after each stage, and a failed compile or proof prints its own error
-lines. The test stage deletes a build's compiled images after its last run
-(``CUR_DROP_IMAGES=1``), and each mutant's copy of the tree is removed once its verdict is in.
+When a stage ends, its log, its wall time and its processor time (user and system, of the stage
+and every process that it waited for) are printed. The run ends with the processor time of every
+stage and a line ``N passed, N failed`` that counts each test and each other stage. CI prints the
+free disk and the available memory when it starts and after each stage, and a failed compile or
+proof prints its own error lines. The test stage deletes a build's compiled images after its last
+run (``CUR_DROP_IMAGES=1``), and each mutant's copy of the tree is removed once its verdict is in.
+
+The simulator can mark an image in its cache for a slower form, after which every run of that
+image takes about twice the processor time (Tools, Versions). After each run the
+test runner deletes a group's images that carry the mark (``SIM_SLOW_MARK``), so that the group's
+next run builds them again alone, and its log ends with the count of such groups.
 
 The stage shares are sized by the processor times set in ``.ci/run``. Inside a stage the test
 runs start longest first by ``dv/tests/run_times.txt``, and the mutants by
@@ -288,18 +294,24 @@ much, the first with ``dv/run_tests.py --times-from-log build/ci/test.log`` and 
 
 The run of the table was made alone on a fresh clone with an empty ``HOME``, pinned to two cores
 with ``taskset -c 0,1 /usr/bin/time -v bash .ci/run``. Each stage's time is the wall time at which
-it ended, counted from the start of the stages.
+it ended, counted from the start of the stages, and its processor time is the figure that CI
+prints for it.
 
 .. csv-table::
    :header: Stage, Ended at, Processor time
 
-   coverage, "1,722 s", "about 1,700 s (one job)"
-   mutants, "2,771 s", "885 s in the mutants' test runs"
-   formal, "2,873 s", "2,655 s"
-   elab, "2,924 s", 51 s wall
-   lint, "3,069 s", 298 s wall
-   test, "5,879 s", "5,577 s in 244 runs, with one job from 2,924 s and two from 3,069 s"
-   Whole run, "98 min 12 s", "193 min (11,310 s user, 287 s system), 155 passed, 0 failed"
+   coverage, 569 s, 630 s
+   formal, 722 s, 661 s
+   lint, 824 s, 100 s
+   elab, 841 s, 17 s
+   mutants, 918 s, 262 s
+   test, "1,571 s", "1,375 s in 251 runs, with one job from 841 s and two from 918 s"
+   Whole run, 26 min 17 s, "3,050 s (2,978 s user, 71 s system), 159 passed, 0 failed"
+
+The same run on eight cores, alone on a fresh clone with an empty ``HOME``
+(``/usr/bin/time -v bash .ci/run``), took 7 min 27 s and 3,419 s of processor time, with 159
+passed and 0 failed. Processor time grows with the load of the machine, so the eight-core run's
+stages took more of it than the two-core run's.
 
 Coverage
 ========
