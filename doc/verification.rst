@@ -313,6 +313,14 @@ The same run on eight cores, alone on a fresh clone with an empty ``HOME``
 passed and 0 failed. Processor time grows with the load of the machine, so the eight-core run's
 stages took more of it than the two-core run's.
 
+The release before took 98 min 12 s and 193 min of processor time on two cores of another
+machine. On the machine of the table, its test stage took 1,786 s of processor time and its
+formal stage 950 s, both with other work on the machine, so most of that difference lies in the
+machines. The changes of this release took coverage from 818 s to 695 s and the mutants from
+308 s to 266 s in pairs of runs made back to back, and the formal engines chosen per task cut
+about a seventh of the formal stage. The test stage's testbench and model changes cut less than
+the spread between runs.
+
 Coverage
 ========
 

@@ -166,7 +166,7 @@ times and backward rates in Verification.
 | Formal proofs, bounded | pass, with each depth stated | 25 of 25 tasks passed at depths of 9 to 20 cycles, 788 s of processor time | `make formal` |
 | Deliberate test bugs of `dv/mutants/planted.tsv`, outside CI | no target | 14 of 14 killed, each by the test named in its row | `make planted` |
 | Mutants of `dv/mutants/mutants.tsv` | no survivor, at most two waived | 51 killed, 2 proved equivalent, 1 waived, 0 survived, 0 with no verdict, of 54 rows | `make mutants` |
-| Run time of `.ci/run` on a fresh clone with an empty `HOME` | about 30 min on 8 cores, within 80 min on 2 cores | 98 min 12 s on 2 cores with nothing else running (193 min of processor time), 155 passed, 0 failed; no 8-core run was made | `taskset -c 0,1 /usr/bin/time -v bash .ci/run` |
+| Run time of `.ci/run` on a fresh clone with an empty `HOME` | about 30 min, and within 70 min on 2 cores | 26 min 17 s on 2 cores with nothing else running (3,050 s of processor time), 7 min 27 s on 8 cores; 159 passed, 0 failed | `taskset -c 0,1 /usr/bin/time -v bash .ci/run` |
 | Synthesis at 575 MHz, the four shipped builds of default and reduced size | the stated clock met | default inference missed by 52 ps (a known issue); met: default training with 61 ps to spare, reduced inference 0 ps, reduced training 18 ps | `make synth`, `make synth SYNTH_TOP=cur_build_<build>` |
 | Layout at 575 MHz unit by unit, both reduced builds, both corners, routed netlists equal to their RTL | every net routed, no router DRC violation, no negative slack, every proof complete | every unit of both builds routed with no violation and no negative slack, and every routed netlist proved equal to its RTL; `make pnr-report` passes on both builds | `make pnr`, `make pnr PNR_BUILD=train_reduced`, `make pnr-report` |
 | Gate-level run from X of the synthesized reduced builds | the tests pass, every control output known after reset | pass: `gls_forward` and `gls_cache` on the reduced inference build, `gls_train` on the reduced training build, no X on any control output after reset | `make signoff-gls` |
@@ -187,7 +187,6 @@ These tests are listed in `dv/tests/known_issues.txt`, so they run and report bu
 
 These checks fail or are missing:
 
-- `.ci/run` takes 98 min 12 s on two cores (193 min of processor time), over the 80 minutes asked of it and inside CI's 120, because its stages take about 11,600 s of processor time: tests 5,577 s, formal 2,655 s, coverage about 1,700 s, mutants about 1,000 s, lint 298 s and elaboration 51 s. One round of cuts (the simulator without a build thread, grouped coverage model files) took it from about 12,000 s before the FP8 tests were added; the test stage's estimate in `.ci/run` (3,400 s) is below what it took.
 - The whole reduced builds have not been laid out, and unit figures predict no whole-build layout, because each unit alone is timed with port budgets on every port.
 - The synthesized whole builds have not been proved equal to the RTL, because the equivalence checker gave no answer on them.
 - The formal proofs are bounded at 9 to 20 cycles, because unbounded proofs of the merge unit and the hazard table did not converge within minutes.
