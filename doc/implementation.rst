@@ -28,43 +28,43 @@ inner stages of synthesis, which the equivalence check takes as hints (see Netli
      - Latest path
      - Command
    * - Default inference
-     - 2,571,947
-     - 448,910
-     - missed by 52 ps
-     - the index unit's offset check (``u_idx.u_offs.c2_prev_q`` into its bag FIFO)
+     - 2,576,263
+     - 449,506
+     - missed by 71 ps
+     - the index unit's chunk fetch (``u_idx.u_chunks.cand_group_q`` into ``cand_free_q``)
      - ``make synth``
    * - Default training
-     - 3,135,455
-     - 561,986
-     - met with 61 ps to spare
-     - a row path lane's rate multiplier (``u_update.u_row.g_lanes[1].u_lanes.g_lane[4].u_rate``)
+     - 3,134,045
+     - 562,582
+     - met with 40 ps to spare
+     - the reset synchronizer into the APB response (``u_rst_sync.sync_q`` to ``apb_rsp_o``)
      - ``make synth SYNTH_TOP=cur_build_train_default``
    * - Reduced inference
-     - 608,408
-     - 129,947
-     - met with 0 ps to spare
-     - the post unit's reciprocal (``u_post.rem_q``)
+     - 611,833
+     - 130,287
+     - missed by 47 ps
+     - an unpack unit's line buffer (``u_unpack.lines_q`` into ``buffer_q``)
      - ``make synth SYNTH_TOP=cur_build_reduced``
    * - Reduced training
-     - 1,185,234
-     - 260,150
-     - met with 18 ps to spare
-     - the index unit's offset check (``u_idx.u_offs.c2_q`` into ``dead_seq_q``)
+     - 1,184,284
+     - 260,490
+     - met with 5 ps to spare
+     - an unpack unit's weight multiplier (``u_unpack.weight_copy_q`` into ``g_lane[6].u_weight``)
      - ``make synth SYNTH_TOP=cur_build_train_reduced``
 
-No synthesis warning is reported. The default training build took 19 min 10 s of wall time,
-the default inference build 6 min 10 s, the reduced inference build 1 min 50 s and the reduced
-training build 15 min 10 s, the last beside two layouts. The default training build peaked at
-about 19 GB of memory in an earlier run, so run it alone on a machine of 24 GB.
+No synthesis warning is reported. The default training build peaked at about 19 GB of memory in
+an earlier run, so run it alone on a machine of 24 GB.
 
-The estimate moves by tens of picoseconds with changes elsewhere in the netlist. With the FP8
-formats the default inference build first missed by 100 ps in the unpack unit's line buffer,
-from the output buffer's count through the enable into the buffer's shift. The unpack unit now
-registers that enable (see Timing structure), and the worst path moved to the index unit's
-offset check, which met with 33 ps to spare in the release before. Subtracting the offsets'
-high halves a stage early takes that path out of the estimate, but the index unit's layout then
-missed WC setup by 71 ps and the training index unit's BC hold by 1.9 ps, so the change is not
-in the RTL. The miss of 52 ps is listed in the README's known issues.
+The estimate moves by tens of picoseconds with changes elsewhere in the netlist. In the release
+before, the default inference build missed by 52 ps in the index
+unit's offset check. That check now compares the offsets' high halves a stage early (see Timing
+structure), which takes it out of the estimate and meets in the layouts of both index units.
+The default inference build then missed by 119 ps, from the post unit's delay line register
+files into the mean multipliers, and the reduced inference build met with 25 ps to spare. With
+the delay line's read data registered, the default inference build misses by 71 ps in the index
+unit's chunk fetch and the reduced inference build by 47 ps in an unpack unit's line buffer,
+neither of which the change touches, and every unit of both reduced builds meets the clock after
+layout. Both misses are listed in the README's known issues.
 
 Timing structure
 ----------------
@@ -306,9 +306,9 @@ The reduced training build (``make pnr-report PNR_BUILD=train_reduced``) also ho
    ``train_update_job``, "27,343 / 3,864 / 6", 11.0%, +173.2 / +25.4, +671.1 / +15.6, pass
    ``train_core_merge``, "1,253 / 0 / 0", 0.4%, +604.1 / +152.4, +829.3 / +118.5, pass
 
-The report sets the sum of the units' cells beside the cells of the whole build after
-synthesis, 679,876 against 608,408 for the reduced inference build and 1,283,374 against
-1,185,234 for the reduced training build. The build holds two unpack units, two reducers and
+The units' cells in the two tables add up to 685,514 against the 611,833 cells of the whole
+reduced inference build after synthesis, and to 1,291,484 against 1,184,284 for the reduced
+training build. The build holds two unpack units, two reducers and
 two halves of the row path's lanes where the table lists one of each, and layout adds buffers
 and the clock tree. A unit alone also carries port buffers and timing repair that the build
 does not need. The row arbiters of a build with one port have a single input each and are only
@@ -429,8 +429,8 @@ laid out, and their synthesized netlists have not been proved equal to the RTL (
 sign-off). The layouts with the thinnest margins are the row path's control (WC hold +4.6 ps)
 and the training index unit (WC setup +13.7 ps, after its hold margin of 20 ps).
 
-The default inference build misses the clock in synthesis by 52 ps and the reduced inference
-build meets it with no margin (see Synthesis). The Adagrad control and the whole row path miss
+The default inference build misses the clock in synthesis by 71 ps and the reduced inference
+build by 47 ps (see Synthesis). The Adagrad control and the whole row path miss
 their unit estimates in the FP adder and multiplier that every unit shares. A faster adder and multiplier would cost the default inference build 88 ps in an unpack
 unit's weight multiplier.
 

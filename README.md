@@ -167,7 +167,7 @@ times and backward rates in Verification.
 | Deliberate test bugs of `dv/mutants/planted.tsv`, outside CI | no target | 14 of 14 killed, each by the test named in its row | `make planted` |
 | Mutants of `dv/mutants/mutants.tsv` | no survivor, at most two waived | 51 killed, 2 proved equivalent, 1 waived, 0 survived, 0 with no verdict, of 54 rows | `make mutants` |
 | Run time of `.ci/run` on a fresh clone with an empty `HOME` | about 30 min, and within 70 min on 2 cores | 26 min 17 s on 2 cores with nothing else running (3,050 s of processor time), 7 min 27 s on 8 cores; 159 passed, 0 failed | `taskset -c 0,1 /usr/bin/time -v bash .ci/run` |
-| Synthesis at 575 MHz, the four shipped builds of default and reduced size | the stated clock met | default inference missed by 52 ps (a known issue); met: default training with 61 ps to spare, reduced inference 0 ps, reduced training 18 ps | `make synth`, `make synth SYNTH_TOP=cur_build_<build>` |
+| Synthesis at 575 MHz, the four shipped builds of default and reduced size | the stated clock met | missed: default inference by 71 ps and reduced inference by 47 ps (known issues); met: default training with 40 ps to spare, reduced training 5 ps | `make synth`, `make synth SYNTH_TOP=cur_build_<build>` |
 | Layout at 575 MHz unit by unit, both reduced builds, both corners, routed netlists equal to their RTL | every net routed, no router DRC violation, no negative slack, every proof complete | every unit of both builds routed with no violation and no negative slack, and every routed netlist proved equal to its RTL; `make pnr-report` passes on both builds | `make pnr`, `make pnr PNR_BUILD=train_reduced`, `make pnr-report` |
 | Gate-level run from X of the synthesized reduced builds | the tests pass, every control output known after reset | pass: `gls_forward` and `gls_cache` on the reduced inference build, `gls_train` on the reduced training build, no X on any control output after reset | `make signoff-gls` |
 | Equivalence of netlist and RTL | each netlist proved equal to its RTL | every routed unit netlist of both reduced builds proved, the whole builds not proved | `make pnr`, `make signoff` |
@@ -201,9 +201,9 @@ These features of the requirements' later work are not built yet:
 
 These are limits of the design:
 
-- The default inference build misses the clock in synthesis by 52 ps (`make synth`), in the index unit's offset check (`u_idx.u_offs`, from `c2_prev_q` into its bag FIFO). With the FP8 formats its worst path moved into the unpack unit's line buffer (100 ps short), which the registered enable of unpack fixed. Subtracting the offsets' high halves a stage early removed the index path from the estimate, but the index unit's layout then missed WC setup by 71 ps and the training index unit's BC hold by 1.9 ps, so that change was taken back. The reduced inference build meets the clock with 0 ps to spare, and every unit of both reduced builds meets it after layout.
+- The default inference build misses the clock in synthesis by 71 ps (`make synth`), in the index unit's chunk fetch (`u_idx.u_chunks`, from `cand_group_q` into `cand_free_q`), and the reduced inference build by 47 ps (`make synth SYNTH_TOP=cur_build_reduced`), in an unpack unit's line buffer (`lines_q` into `buffer_q`). The offset check that missed by 52 ps in the release before now compares the offsets' high halves a stage early, and the post unit now registers its delay line's read data, whose path into the mean multipliers came next at 119 ps. Neither change touches the two paths that now come first, and further attempts were not made in this release. Every unit of both reduced builds meets the clock after layout.
 
-- The reduced inference build meets the clock in synthesis with no margin (0 ps), and the Adagrad control and the whole row path miss their unit estimates by 18 ps and 16 ps, in the FP adder and multiplier that every unit shares. Their layouts meet the clock, and faster FP units cost the default inference build 88 ps.
+- The Adagrad control and the whole row path miss their unit estimates by 18 ps and 16 ps, in the FP adder and multiplier that every unit shares. Their layouts meet the clock, and faster FP units cost the default inference build 88 ps.
 - The layouts with the thinnest margins are the row path's control (WC hold +4.6 ps) and the training index unit (WC setup +13.7 ps, after its hold margin of 20 ps), because each unit is timed alone with port budgets on every port.
 - A build with a cache adds four cycles to the idle latency (32 against 28 cycles), even with the cache disabled, because every read and beat passes the cache's registers.
 - The cache's RREADY at a row port depends combinationally on RVALID and RID, through a 256-way select of flops. AXI allows it, and synthesis and the cache unit's layout met it within the port budgets, but it leaves a combinational path from the memory side's RID to its RREADY that the system around the block must time.
