@@ -445,6 +445,9 @@ as a whole. These are the limits of the testbench, the checkers and the scripts:
   ``cur_unpack`` stays at 86.7% of its branches under ``make coverage``, with nine such arms in
   the FP8 widening functions and four in the FP16 and integer ones. The FP8 cover points show
   every code class of both formats widened.
+- Verilator lints the unit wrappers of one file list in one run, so it reports a package
+  parameter as unused only if no wrapper of the group reads it, where a wrapper linted alone
+  would report it.
 - ``dv/coverage/runs.txt`` was selected before the FP8 formats, and ``fp8_code_classes`` was
   added to it by hand for the FP8 cover points. A full coverage run and a new selection have not
   been made since.
