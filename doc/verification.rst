@@ -184,13 +184,14 @@ gives the present figures. The testbench measures each one as this table describ
 Backward rate
 -------------
 
-``bwd_rate_sgd`` and ``bwd_rate_adagrad`` measure distinct-row updates on the default training
-build with reads and write responses of 400 cycles and bags of 64 indices. A case's bound is the
-lowest of the row-port beats, the write-port beats, 256 reads in flight, 256 write IDs, 128 write
-commands and 256 hazard entries, each over the memory round trips for which it is held, by
-Little's law. A hazard entry is held for two round trips under SGD (row read and write) and
-three under Adagrad, whose state read comes first. The backward rate has no target in the
-requirements, and both tests are listed in ``dv/tests/known_issues.txt``. The figures are from
+``bwd_rate_sgd`` and ``bwd_rate_adagrad`` measure updates of distinct rows whose hazard entries
+run through 0 to 255 in turn, on the default training build with reads and write responses of
+400 cycles and bags of 64 indices. A case's bound is the lowest of the row-port beats, the
+write-port beats, 256 reads in flight, 256 write IDs, 128 write commands and 256 hazard entries,
+each over the memory round trips for which it is held, by Little's law. A hazard entry is held
+for two round trips under SGD (row read and write) and three under Adagrad, whose state read
+comes first. The backward rate has no target in the requirements, and both tests are listed in
+``dv/tests/known_issues.txt``. The figures are from
 ``make test TEST_ARGS="--no-unit --only bwd_rate_sgd --only bwd_rate_adagrad"``, in updates per
 10^6 cycles, with the cache in its reset state (disabled).
 
