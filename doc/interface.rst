@@ -601,17 +601,19 @@ The block fetches a descriptor of ring r when all of these hold:
 * fewer jobs are in flight, over all rings, than the build allows (BUILD0),
 * the ring's unread records plus its jobs in flight are below CPL_SIZE - 1.
 
-Rings that can fetch are served round-robin. The block reads the descriptor
-at slot DESC_HEAD, advances DESC_HEAD modulo the ring size and admits the job.
-From then on the job owns one completion entry.
+Rings that can fetch are served round-robin. A fetch of the slot at DESC_HEAD
+starts when the block advances DESC_HEAD modulo the ring size, and from then on
+the job is in flight and owns one completion entry. The descriptor read follows,
+so it may come after a later disable, abort or ring error.
 
 Jobs complete in the order in which they were admitted, over all rings, so the
 jobs of one ring complete in descriptor order. When a job completes, the block
-writes its record at completion queue base + 16 x CPL_TAIL and, once the write
-response has arrived, advances CPL_TAIL modulo the queue size and sets the
-interrupt status bits. The record of a forward job is written only after the
-last output beat of the job has been accepted (TREADY) or, in the training
-variant, after the last write response of its pooled rows has arrived.
+writes its record at completion queue base + 16 x CPL_TAIL. At the clock edge
+of the write response's handshake (BVALID and BREADY high) it advances CPL_TAIL
+modulo the queue size and sets the interrupt status bits. The record of a
+forward job is written only after the last output beat of the job has been
+accepted (TREADY) or, in the training variant, after the last write response of
+its pooled rows has arrived.
 
 To consume records, read the record at CPL_HEAD and write the next value to
 CPL_HEAD. This frees the entry. A queue of size N holds at most N - 1 unread
