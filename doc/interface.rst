@@ -566,7 +566,7 @@ The interrupt status bits are set by these events:
    * - Bit
      - Set when
    * - done
-     - a job whose descriptor has the interrupt bit set has its completion record written, whatever its status
+     - a job whose descriptor has the interrupt bit set has its completion record written with an OKAY response, whatever its status
    * - error
      - a job's completion record with a status other than 0x00 is written, or the ring halts on a descriptor read error or a completion write error
    * - halted
@@ -1508,9 +1508,9 @@ Ring errors
    * - Event
      - Effect
    * - SLVERR or DECERR on a descriptor read
-     - The ring halts with status 0x05 and the slot as descriptor index in its error registers. No job and no record result, and DESC_HEAD has moved past the slot.
+     - The ring halts with status 0x05 and the slot as descriptor index in its error registers, and enable reads 0. No job and no record result, and DESC_HEAD has moved past the slot.
    * - SLVERR or DECERR on a completion write
-     - The ring halts with status 0x07 and the job's descriptor index in its error registers. The record is lost and CPL_TAIL does not advance.
+     - The ring halts with status 0x07 and the job's descriptor index in its error registers, and enable reads 0. The record is lost and CPL_TAIL does not advance.
 
 After a ring error the ring's other jobs in flight complete normally and their
 records are written from CPL_TAIL on.
