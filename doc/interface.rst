@@ -1408,7 +1408,9 @@ Forward errors
 An error at bag f stops the job. The block emits bags 0 to f - 1 exactly and
 nothing after them, and the record gives bags emitted = f, error bag = f and the
 error position. Bag f is the lowest bag that holds an error, and within it the
-error with the lowest position decides the status and the position.
+error with the lowest position decides the status and the position. Where two
+errors fall on one index position, one of them is a read error on its index or
+weight, and the status is 0x05.
 
 .. list-table::
    :header-rows: 1
@@ -1521,7 +1523,9 @@ Software abort
 Each job of the ring in flight at an abort completes either with its own
 outcome, when every bag had already started, or with status 0x06 at a bag f,
 which can be 0. Bags 0 to f - 1 are then emitted exactly and nothing after.
-An error in a bag below f takes precedence under the rule above.
+An error in a bag below f takes precedence under the rule above. A job with
+B = 0 completes with its own outcome or with 0x06 at bag 0, and a job with a
+descriptor error completes with 0x01.
 
 Concurrent requests
 ===================
