@@ -566,7 +566,7 @@ The interrupt status bits are set by these events:
    * - Bit
      - Set when
    * - done
-     - a job whose descriptor has the interrupt bit set has its completion record written, whatever its status
+     - a job whose descriptor has the interrupt bit set has its completion record written with an OKAY response, whatever its status
    * - error
      - a job's completion record with a status other than 0x00 is written, or the ring halts on a descriptor read error or a completion write error
    * - halted
@@ -601,17 +601,19 @@ The block fetches a descriptor of ring r when all of these hold:
 * fewer jobs are in flight, over all rings, than the build allows (BUILD0),
 * the ring's unread records plus its jobs in flight are below CPL_SIZE - 1.
 
-Rings that can fetch are served round-robin. The block reads the descriptor
-at slot DESC_HEAD, advances DESC_HEAD modulo the ring size and admits the job.
-From then on the job owns one completion entry.
+Rings that can fetch are served round-robin. A fetch of the slot at DESC_HEAD
+starts when the block advances DESC_HEAD modulo the ring size, and from then on
+the job is in flight and owns one completion entry. The descriptor read follows,
+so it may come after a later disable, abort or ring error.
 
 Jobs complete in the order in which they were admitted, over all rings, so the
 jobs of one ring complete in descriptor order. When a job completes, the block
-writes its record at completion queue base + 16 x CPL_TAIL and, once the write
-response has arrived, advances CPL_TAIL modulo the queue size and sets the
-interrupt status bits. The record of a forward job is written only after the
-last output beat of the job has been accepted (TREADY) or, in the training
-variant, after the last write response of its pooled rows has arrived.
+writes its record at completion queue base + 16 x CPL_TAIL. At the clock edge
+of the write response's handshake (BVALID and BREADY high) it advances CPL_TAIL
+modulo the queue size and sets the interrupt status bits. The record of a
+forward job is written only after the last output beat of the job has been
+accepted (TREADY) or, in the training variant, after the last write response of
+its pooled rows has arrived.
 
 To consume records, read the record at CPL_HEAD and write the next value to
 CPL_HEAD. This frees the entry. A queue of size N holds at most N - 1 unread
@@ -1406,7 +1408,9 @@ Forward errors
 An error at bag f stops the job. The block emits bags 0 to f - 1 exactly and
 nothing after them, and the record gives bags emitted = f, error bag = f and the
 error position. Bag f is the lowest bag that holds an error, and within it the
-error with the lowest position decides the status and the position.
+error with the lowest position decides the status and the position. Where two
+errors fall on one index position, one of them is a read error on its index or
+weight, and the status is 0x05.
 
 .. list-table::
    :header-rows: 1
@@ -1506,9 +1510,9 @@ Ring errors
    * - Event
      - Effect
    * - SLVERR or DECERR on a descriptor read
-     - The ring halts with status 0x05 and the slot as descriptor index in its error registers. No job and no record result, and DESC_HEAD has moved past the slot.
+     - The ring halts with status 0x05 and the slot as descriptor index in its error registers, and enable reads 0. No job and no record result, and DESC_HEAD has moved past the slot.
    * - SLVERR or DECERR on a completion write
-     - The ring halts with status 0x07 and the job's descriptor index in its error registers. The record is lost and CPL_TAIL does not advance.
+     - The ring halts with status 0x07 and the job's descriptor index in its error registers, and enable reads 0. The record is lost and CPL_TAIL does not advance.
 
 After a ring error the ring's other jobs in flight complete normally and their
 records are written from CPL_TAIL on.
@@ -1519,7 +1523,9 @@ Software abort
 Each job of the ring in flight at an abort completes either with its own
 outcome, when every bag had already started, or with status 0x06 at a bag f,
 which can be 0. Bags 0 to f - 1 are then emitted exactly and nothing after.
-An error in a bag below f takes precedence under the rule above.
+An error in a bag below f takes precedence under the rule above. A job with
+B = 0 completes with its own outcome or with 0x06 at bag 0, and a job with a
+descriptor error completes with 0x01.
 
 Concurrent requests
 ===================
