@@ -1523,7 +1523,8 @@ Software abort
 Each job of the ring in flight at an abort completes either with its own
 outcome, when every bag had already started, or with status 0x06 at a bag f,
 which can be 0. Bags 0 to f - 1 are then emitted exactly and nothing after.
-An error in a bag below f takes precedence under the rule above. A job with
+An error in a bag below f takes precedence under the rule above, and so does
+an error in bag f at a position that had started before the abort. A job with
 B = 0 completes with its own outcome or with 0x06 at bag 0, and a job with a
 descriptor error completes with 0x01.
 
