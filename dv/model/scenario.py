@@ -166,6 +166,10 @@ class Scenario:
     def write_timing(self, aw_gap=20, w_gap=20, b_min=100, b_max=600):
         self.cmd("WMEM", aw_gap, w_gap, b_min, b_max)
 
+    def write_slow(self, lo, hi, extra):
+        """Write bursts whose AWADDR lies in [lo, hi] get their response extra cycles later."""
+        self.cmd("WSLOW", lo, hi, extra)
+
     def write_error(self, lo, hi, resp=2):
         """Write bursts that hold a line of [lo, hi] answer SLVERR (2) or DECERR (3)."""
         self.write_error_ranges.append((lo, hi))

@@ -8,6 +8,7 @@ dv/tb/tb_axi_wr.sv
 dv/tb/tb_top.sv
 dv/tb/tb_binds.sv
 dv/tb/tb_write_log.sv
+dv/tb/tb_stop_watch.sv
 dv/tb/tb_update_flight.sv
 dv/tb/tb_release_probe.sv
 dv/tb/tb_update_fill.sv

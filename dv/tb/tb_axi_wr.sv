@@ -203,7 +203,7 @@ module tb_axi_wr #(
             bresp_t r;
             r.id = bursts[0].id;
             r.resp = bursts[0].resp;
-            r.due = cycle + $urandom_range(wr_b_max, wr_b_min);
+            r.due = cycle + $urandom_range(wr_b_max, wr_b_min) + write_extra_latency(bursts[0].addr);
 
             // Make the data visible with the response, or at a random cycle before it
             r.with_response = $urandom_range(1, 0) == 1;

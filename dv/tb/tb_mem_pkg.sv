@@ -52,6 +52,11 @@ package tb_mem_pkg;
   addr_t werr_hi[$];
   logic [1:0] werr_resp[$];
 
+  // Extra response latency of write bursts that start in one address range
+  addr_t wslow_lo = '1;
+  addr_t wslow_hi = '0;
+  int unsigned wslow_extra = 0;
+
   // Pooled rows of a job cut short: rows below the emitted count are written, the rest never
   typedef struct {
     addr_t       base;
@@ -186,6 +191,10 @@ package tb_mem_pkg;
   // Extra latency of reads that start in the slow address range
   function automatic int unsigned extra_latency(addr_t addr);
     return (addr >= slow_lo && addr <= slow_hi) ? slow_extra : 0;
+  endfunction
+
+  function automatic int unsigned write_extra_latency(addr_t addr);
+    return (addr >= wslow_lo && addr <= wslow_hi) ? wslow_extra : 0;
   endfunction
 
   function automatic bit gap(int unsigned percent);

@@ -959,6 +959,12 @@ module tb_top;
           wr_b_min  = c;
           wr_b_max  = d;
         end
+        "WSLOW": begin
+          void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
+          wslow_lo    = a;
+          wslow_hi    = b;
+          wslow_extra = c;
+        end
         "WERR": begin
           void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
           werr_lo.push_back(a);
