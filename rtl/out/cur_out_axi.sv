@@ -53,6 +53,8 @@ module cur_out_axi #(
   /* verilator lint_on UNUSEDSIGNAL */
   logic              row_valid;
   logic   [JobW-1:0] row_job;
+  logic   [BagW-1:0] row_bag;
+  logic              row_zeroed;
 
   cur_out_axi_row #(
       .Cfg(Cfg)
@@ -76,7 +78,9 @@ module cur_out_axi #(
       .token_ready_i(token_ready),
       .token_o      (token),
       .row_valid_o  (row_valid),
-      .row_job_o    (row_job)
+      .row_job_o    (row_job),
+      .row_bag_o    (row_bag),
+      .row_zeroed_o (row_zeroed)
   );
 
   // Register the update unit's commands and beats
@@ -186,21 +190,44 @@ module cur_out_axi #(
 
   assign row_done = cpl_valid && !cpl_upd;
 
+  // Keep the first zeroed bag of each job and whether it lies below the lowest failed bag, because
+  // the token's zeroed bit covers bags that a write error leaves out. Rows are queued in bag order,
+  // so every bag below a failed one is seen before that row's response.
+  logic [J-1:0]           zero_seen_q;
+  logic [J-1:0][BagW-1:0] zero_bag_q;
+  logic [J-1:0]           failed_zeroed_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rows_q       <= '0;
-      failed_q     <= '0;
-      failed_bag_q <= '0;
+      rows_q          <= '0;
+      failed_q        <= '0;
+      failed_bag_q    <= '0;
+      failed_zeroed_q <= '0;
+      zero_seen_q     <= '0;
+      zero_bag_q      <= '0;
     end else begin
       for (int unsigned job = 0; job < J; job++) begin
         rows_q[job] <= rows_q[job] + RowsW'(row_valid && row_job == JobW'(job))
             - RowsW'(row_done && cpl_job == JobW'(job))
             - RowsW'(drop_valid && drop_job == JobW'(job));
+
+        // Lowest failed bag
         if (row_done && cpl_err && cpl_job == JobW'(job)) begin
           failed_q[job] <= 1'b1;
-          if (!failed_q[job] || cpl_bag < failed_bag_q[job]) failed_bag_q[job] <= cpl_bag;
+          if (!failed_q[job] || cpl_bag < failed_bag_q[job]) begin
+            failed_bag_q[job]    <= cpl_bag;
+            failed_zeroed_q[job] <= zero_seen_q[job] && zero_bag_q[job] < cpl_bag;
+          end
         end else if (done_take && token.job == JobW'(job)) begin
           failed_q[job] <= 1'b0;
+        end
+
+        // First zeroed bag
+        if (row_valid && row_zeroed && row_job == JobW'(job) && !zero_seen_q[job]) begin
+          zero_seen_q[job] <= 1'b1;
+          zero_bag_q[job]  <= row_bag;
+        end else if (done_take && token.job == JobW'(job)) begin
+          zero_seen_q[job] <= 1'b0;
         end
       end
     end
@@ -222,15 +249,16 @@ module cur_out_axi #(
 
   always_ff @(posedge clk_i) begin
     if (done_take) begin
-      done_o.job    <= token.job;
-      done_o.zeroed <= token.zeroed;
+      done_o.job <= token.job;
       if (failed_q[JobIdxW'(token.job)]) begin
         done_o.status    <= StatusWriteError;
+        done_o.zeroed    <= failed_zeroed_q[JobIdxW'(token.job)];
         done_o.bags      <= failed_bag_q[JobIdxW'(token.job)];
         done_o.error_bag <= failed_bag_q[JobIdxW'(token.job)];
         done_o.error_pos <= '0;
       end else begin
         done_o.status    <= token.status;
+        done_o.zeroed    <= token.zeroed;
         done_o.bags      <= token.bags;
         done_o.error_bag <= token.error_bag;
         done_o.error_pos <= token.error_pos;
@@ -260,6 +288,23 @@ module cur_out_axi #(
       && !wr_axi_req_o.w_valid);
   a_no_snoop_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> snoop_valid_o == '0);
+
+  // Check that the zeroed bit covers exactly the bags written
+  logic [JobIdxW-1:0] done_index;
+  logic               next_zeroed;
+  logic [   BagW-1:0] next_bags;
+
+  assign done_index  = JobIdxW'(token.job);
+  assign next_zeroed = failed_q[done_index] ? failed_zeroed_q[done_index] : token.zeroed;
+  assign next_bags   = failed_q[done_index] ? failed_bag_q[done_index] : token.bags;
+
+  a_zeroed_emitted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_take |-> next_zeroed == (zero_seen_q[done_index] && zero_bag_q[done_index] < next_bags));
+  a_zeroed_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_valid && row_zeroed && zero_seen_q[JobIdxW'(row_job)] |-> row_bag > zero_bag_q[
+      JobIdxW'(row_job)]);
 
   for (genvar job = 0; job < J; job++) begin : g_job_checks
     a_rows_bound :

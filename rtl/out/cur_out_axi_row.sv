@@ -22,7 +22,9 @@ module cur_out_axi_row #(
     input  logic                                    token_ready_i,
     output cur_pkg::obeat_t                         token_o,
     output logic                                    row_valid_o,
-    output logic            [    cur_pkg::JobW-1:0] row_job_o
+    output logic            [    cur_pkg::JobW-1:0] row_job_o,
+    output logic            [    cur_pkg::BagW-1:0] row_bag_o,
+    output logic                                    row_zeroed_o
 );
 
   import cur_pkg::*;
@@ -263,8 +265,10 @@ module cur_out_axi_row #(
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign row_valid_o = cmd_push;
-  assign row_job_o   = b_beat_q.job;
+  assign row_valid_o  = cmd_push;
+  assign row_job_o    = b_beat_q.job;
+  assign row_bag_o    = b_beat_q.bag;
+  assign row_zeroed_o = b_beat_q.zeroed;
 
 `ifndef SYNTHESIS
   logic [BagW-1:0] next_bag_q;
