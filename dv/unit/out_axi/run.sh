@@ -28,7 +28,7 @@ run() {
   cmd=${cmd//\{cache\}/$CACHE}
   echo "out_axi: seed $seed $defines"
   if timeout "$LIMIT" $cmd >"$log" 2>&1 && grep -q "^PASS" "$log"; then
-    grep -E "^random|^rate|^PASS" "$log"
+    grep -E "^random|^rate|^stop|^PASS" "$log"
   else
     grep -vE "^ +Time:" "$log" | tail -20
     echo "out_axi: seed $seed failed"

@@ -77,7 +77,7 @@ module tb_out_axi;
 
   task automatic fail(string message);
     errors++;
-    if (errors <= 20) $display("ERROR: %0t %s", $time, message);
+    if (errors <= 20) $error("%s", message);
   endtask
 
   // Jobs: output layout, bags, and the completion that ends each
@@ -90,6 +90,7 @@ module tb_out_axi;
     int              bags;
     int              fail_first;   // bags whose writes answer SLVERR, or -1
     int              fail_second;
+    logic [255:0]    zeroed;       // bags that carry the zeroed flag
   } plan_t;
 
   plan_t active[Jobs];
@@ -163,6 +164,73 @@ module tb_out_axi;
     snoops++;
   endfunction
 
+  // Write error stop: the B transfer of a failing row's last response, moved on by the modelled
+  // snoop of one line a cycle where there is a cache, and the first AW of each later row
+  localparam int unsigned StopCycles = 4;
+  bit stop_check = 0;
+  bit burst_first[256];
+  longint unsigned aw_cycle[256];
+  longint unsigned snoop_end = 0;
+  longint signed stop_at[Jobs];
+  longint unsigned stop_b[Jobs];
+  int row_answers[longint unsigned];
+  bit row_failed[longint unsigned];
+  int stop_rows = 0;
+  longint signed stop_latest = -1;
+  longint signed stop_latest_snoop = 0;
+  longint signed stop_margin = -1;
+
+  function automatic int bursts_of(int job, int bag);
+    longint unsigned row;
+    int bytes;
+    row = active[job].base + longint'(bag) * active[job].stride;
+    bytes = active[job].dim * ((active[job].fmt == OutFp32) ? 4 : 2);
+    return ((row / 4096) == ((row + bytes - 1) / 4096)) ? 1 : 2;
+  endfunction
+
+  function automatic void check_start(int job, int bag, longint unsigned at);
+    if (!stop_check || stop_at[job] < 0 || longint'(at) <= stop_at[job]) return;
+    stop_rows++;
+    if (longint'(at) - stop_at[job] > stop_margin) stop_margin = longint'(at) - stop_at[job];
+    if (longint'(at - stop_b[job]) > stop_latest) begin
+      stop_latest = longint'(at - stop_b[job]);
+      stop_latest_snoop = stop_at[job] - longint'(stop_b[job]);
+    end
+    if (longint'(at) > stop_at[job] + StopCycles)
+      fail($sformatf("job %0d: row of bag %0d starts %0d cycles after the failing response", job,
+                     bag, at - stop_b[job]));
+  endfunction
+
+  // Snoop a burst one line a cycle, from 2 cycles after its B transfer or after the burst before
+  function automatic longint unsigned snoop_burst(int beats);
+    snoop_end = ((cycle + 2 > snoop_end + 1) ? cycle + 2 : snoop_end + 1) + beats - 1;
+    return Snoop ? snoop_end : cycle;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && wr_rsp.b_valid && wr_req.b_ready && b_job[wr_rsp.b.id] >= 0) begin
+      int job;
+      longint unsigned key;
+      longint unsigned done_at;
+      job = b_job[wr_rsp.b.id];
+      key = (longint'(job) << 32) | longint'(burst_bag[wr_rsp.b.id]);
+      done_at = snoop_burst(burst_beats[wr_rsp.b.id]);
+      if (!row_answers.exists(key)) begin
+        row_answers[key] = 0;
+        row_failed[key]  = 1'b0;
+      end
+      row_answers[key]++;
+      if (wr_rsp.b.resp != AxiRespOkay) row_failed[key] = 1'b1;
+      if (row_answers[key] == bursts_of(job, burst_bag[wr_rsp.b.id]) && row_failed[key] &&
+          stop_at[job] < 0) begin
+        stop_at[job] = longint'(done_at);
+        stop_b[job]  = cycle;
+      end
+    end else if (rst_n && wr_rsp.b_valid && wr_req.b_ready) begin
+      void'(snoop_burst(burst_beats[wr_rsp.b.id]));
+    end
+  end
+
   // Drive the ready signals and B responses; a response stays until BREADY takes it
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -196,6 +264,7 @@ module tb_out_axi;
           job = b_job[pick];
           error = job >= 0 && (burst_bag[pick] == active[job].fail_first ||
                                burst_bag[pick] == active[job].fail_second);
+          if (error && !burst_first[pick] && $urandom_range(1) == 0) error = 1'b0;
           if (error && (failed_min[job] < 0 || burst_bag[pick] < failed_min[job]))
             failed_min[job] = burst_bag[pick];
           wr_rsp.b_valid <= 1'b1;
@@ -289,6 +358,7 @@ module tb_out_axi;
         burst.beats = wr_req.aw.len + 1;
         burst.job = job_of(addr);
         b_job[wr_req.aw.id] = burst.job;
+        aw_cycle[wr_req.aw.id] = cycle;
         burst_addr[wr_req.aw.id] = addr;
         burst_beats[wr_req.aw.id] = burst.beats;
         if (burst.job >= 0) bursts_open[burst.job]++;
@@ -315,6 +385,8 @@ module tb_out_axi;
             first = base;
             while (!wr_req.w.strb[first-base]) first++;
             burst_bag[head.id] = int'((first - active[head.job].base) / active[head.job].stride);
+            burst_first[head.id] = (first - active[head.job].base) % active[head.job].stride == 0;
+            if (burst_first[head.id]) check_start(head.job, burst_bag[head.id], aw_cycle[head.id]);
           end
           for (int n = 0; n < 64; n++) begin
             if (wr_req.w.strb[n]) begin
@@ -342,6 +414,14 @@ module tb_out_axi;
   int jobs_sent = 0;
   bit job_busy[Jobs];
 
+  // Zeroed bit of a record that holds the bags below a count
+  function automatic logic zeroed_below(plan_t plan, int bags);
+    for (int bag = 0; bag < bags; bag++) begin
+      if (plan.zeroed[bag]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Forward driver: the beats of every bag from element 0, then the job end token
   task automatic send_job(plan_t plan);
     int bytes;
@@ -361,6 +441,7 @@ module tb_out_axi;
         obeat.job = JobW'(plan.job);
         obeat.bag = BagW'(bag);
         obeat.last = (k == beats - 1);
+        obeat.zeroed = plan.zeroed[bag];
         obeat.keep = '1;
         obeat_data = data;
         obeat_valid = 1'b1;
@@ -375,6 +456,7 @@ module tb_out_axi;
     obeat.job = JobW'(plan.job);
     obeat.status = StatusOk;
     obeat.bags = BagW'(plan.bags);
+    obeat.zeroed = zeroed_below(plan, plan.bags);
     obeat_valid = 1'b1;
     while (!obeat_ready) @(negedge clk);
     @(negedge clk);
@@ -455,6 +537,13 @@ module tb_out_axi;
                plan.bags
                ));
         end
+        begin
+          int emitted;
+          emitted = (failed_min[plan.job] >= 0) ? failed_min[plan.job] : plan.bags;
+          if (done.zeroed != zeroed_below(plan, emitted))
+            fail($sformatf("job %0d: zeroed %0d with %0d bags emitted", plan.job, done.zeroed,
+                           emitted));
+        end
         if (bursts_open[plan.job] != 0 || aw_queue.size() != 0 && aw_queue[0].job == plan.job)
           fail($sformatf("job %0d completed with %0d bursts open or not snooped", plan.job,
                          bursts_open[plan.job]));
@@ -502,6 +591,10 @@ module tb_out_axi;
     plan.stride = plan.dim * ((plan.fmt == OutFp32) ? 4 : 2) + $urandom_range(70);
     plan.fail_first = -1;
     plan.fail_second = -1;
+    plan.zeroed = '0;
+    if (number % 2 == 0) begin
+      for (int bag = 0; bag < plan.bags; bag++) plan.zeroed[bag] = $urandom_range(3) == 0;
+    end
     if (number % 5 == 3) begin
       plan.fail_first  = $urandom_range(plan.bags - 1);
       plan.fail_second = $urandom_range(plan.bags - 1);
@@ -514,6 +607,11 @@ module tb_out_axi;
   task automatic set_job(plan_t plan);
     active[plan.job] = plan;
     failed_min[plan.job] = -1;
+    stop_at[plan.job] = -1;
+    for (int bag = 0; bag < 256; bag++) begin
+      row_answers.delete((longint'(plan.job) << 32) | longint'(bag));
+      row_failed.delete((longint'(plan.job) << 32) | longint'(bag));
+    end
     job_table[plan.job] = '0;
     job_table[plan.job].desc.out_base = plan.base;
     job_table[plan.job].desc.out_stride = plan.stride;
@@ -587,7 +685,8 @@ module tb_out_axi;
           fmt: OutFp32,
           bags: 200,
           fail_first: -1,
-          fail_second: -1
+          fail_second: -1,
+          zeroed: '0
       };
       while (job_busy[0]) @(negedge clk);
       set_job(plan);
@@ -601,6 +700,55 @@ module tb_out_axi;
       if (w_beats * 100 < 97 * (last_w - first_w + 1)) fail("W channel below 97% of cycles");
     end
     check_memory("rate");
+
+    // Write error stop: rows of one or two bursts, each answered after 1 to 60 cycles, one failing
+    // bag, and zeroed bags below it, at it or only above it
+    expected.delete();
+    written.delete();
+    optional.delete();
+    b_latency_min = 1;
+    b_latency_max = 60;
+    stop_check    = 1;
+    for (int number = 0; number < 24; number++) begin
+      plan_t plan;
+      int bytes;
+      int job;
+      job = number % Jobs;
+      while (job_busy[job]) @(negedge clk);
+      plan.job    = job;
+      plan.fmt    = OutFp32;
+      plan.dim    = (number % 2 == 0) ? $urandom_range(64, 1) : $urandom_range(128, 16);
+      plan.bags   = $urandom_range(80, 40);
+      plan.stride = 4096;
+      bytes       = 4 * plan.dim;
+      plan.base   = FwdBase + (longint'(job) << 28) + longint'(100 + number) * 64'h10_0000;
+      if (number % 2 == 0) plan.base += $urandom_range(4096 - bytes);
+      else plan.base += 4096 - $urandom_range(bytes - 1, 1);
+      plan.fail_first  = $urandom_range(plan.bags / 2, 2);
+      plan.fail_second = -1;
+      plan.zeroed      = '0;
+      for (int bag = plan.fail_first; bag < plan.bags; bag++)
+        plan.zeroed[bag] = $urandom_range(2) == 0;
+      case ((number / 2) % 3)
+        0: plan.zeroed[plan.fail_first+$urandom_range(1)] = 1'b1;
+        1: plan.zeroed[$urandom_range(plan.fail_first - 1)] = 1'b1;
+        default: plan.zeroed[plan.fail_first] = 1'b0;
+      endcase
+      set_job(plan);
+      job_busy[job] = 1'b1;
+      plans.push_back(plan);
+      send_job(plan);
+    end
+    for (int job = 0; job < Jobs; job++) begin
+      while (job_busy[job]) @(negedge clk);
+    end
+    check_memory("stop");
+    $display("stop: %0d rows started after a failing response, the latest %0d cycles after it%s",
+             stop_rows, stop_latest, Snoop ? $sformatf(" (its snoop ended %0d cycles after it)",
+             stop_latest_snoop) : "");
+    $display("stop: a row started at most %0d cycles after the response%s took effect, limit %0d",
+             stop_margin, Snoop ? " and its snoop" : "", StopCycles);
+    if (stop_rows == 0) fail("no row started after a failing response");
     if (Snoop && (answered.size() != 0 || upd_bursts_open != 0)) fail("bursts never snooped");
 
     if (errors == 0) $display("PASS: write port");
