@@ -1461,9 +1461,15 @@ with status 0x00, the bag's beats carry the zeroed flag and the record's zeroed
 bit is set.
 
 After a pooled-row write error the block starts no further pooled row, collects
-the responses of the writes it has issued and completes the job. A row whose
-first burst was issued before the error still sends its second burst (see
-Training write port). Rows of bags after f may have been written.
+the responses of the writes it has issued and completes the job. The error takes
+effect at the B transfer of the failing row's last write response, and with
+AWREADY high no further row of the job has its first AW transfer more than 4
+cycles after it. In a build with a cache the 4 cycles count from the end of the
+snoop of that burst, which covers one 64-byte line a cycle from 2 cycles after
+the B transfer, or from the cycle after the previous burst's snoop if that is
+later (5 + L cycles for a burst of L lines). A row whose first burst was issued
+before the error still sends its second burst (see Training write port). Rows of
+bags after f may have been written.
 
 Backward errors
 ---------------
