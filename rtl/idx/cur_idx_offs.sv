@@ -31,8 +31,7 @@ module cur_idx_offs #(
   localparam int unsigned DataBeats = 32;
   localparam int unsigned Bursts = 16;
   localparam int unsigned MaxBurst = 16;
-  localparam int unsigned SeqW = 4;
-  localparam int unsigned Seqs = 1 << SeqW;
+  localparam int unsigned OpenW = $clog2(Bursts + 1);
   localparam int unsigned ElemW = BagW + 1;
   localparam int unsigned BytesW = ElemW + 3;
   localparam int unsigned CreditW = $clog2(DataBeats + 1);
@@ -40,12 +39,7 @@ module cur_idx_offs #(
   localparam logic [2:0] Size16 = 3'd4;
 
   typedef struct packed {
-    logic [SeqW-1:0] seq;
     logic [JobW-1:0] job;
-  } job_entry_t;
-
-  typedef struct packed {
-    logic [SeqW-1:0] seq;
     logic [1:0]      lane;   // lane of the first element in its beat
     logic [6:0]      count;  // elements in the burst
     logic            wide;   // 64-bit offsets
@@ -61,7 +55,6 @@ module cur_idx_offs #(
 
   typedef struct packed {
     token_e           kind;
-    logic [SeqW-1:0]  seq;
     logic [JobW-1:0]  job;
     logic [ElemW-1:0] elem;
     logic [63:0]      value;
@@ -77,48 +70,56 @@ module cur_idx_offs #(
     return desc;
   endfunction
 
-  // Number jobs and mark stopped ones
-  logic       [SeqW-1:0] seq_q;
-  logic       [Seqs-1:0] killed_q;
-  logic       [Seqs-1:0] kill_set;
-  job_entry_t            new_job;
-  logic                  issue_job_ready;
-  logic                  consume_job_ready;
+  // Select one job's bit
+  function automatic logic [Cfg.jobs-1:0] job_mask(logic [JobW-1:0] job);
+    logic [Cfg.jobs-1:0] mask;
+    for (int j = 0; j < Cfg.jobs; j++) begin
+      mask[j] = (job == JobW'(j));
+    end
+    return mask;
+  endfunction
 
-  assign new_job.seq       = seq_q;
-  assign new_job.job       = job_start_i;
+  // Mark stopped jobs by slot
+  // Bursts carry the job slot. A slot starts again only after its record, and the record waits
+  // until every burst of the slot has left u_bursts, therefore a burst of an earlier job never
+  // carries the slot of a running one.
+  logic [Cfg.jobs-1:0] killed_q;
+  logic [Cfg.jobs-1:0] kill_set;
+  logic [Cfg.jobs-1:0] start_set;
+  logic                job_start;
+  logic                issue_job_ready;
+  logic                consume_job_ready;
+
   assign job_start_ready_o = issue_job_ready && consume_job_ready;
+  assign job_start         = job_start_valid_i && job_start_ready_o;
+
+  assign start_set         = job_start ? job_mask(job_start_i) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seq_q    <= '0;
       killed_q <= '0;
     end else begin
-      killed_q <= killed_q | kill_set;
-      if (job_start_valid_i && job_start_ready_o) begin
-        seq_q           <= seq_q + 1'b1;
-        killed_q[seq_q] <= 1'b0;
-      end
+      killed_q <= (killed_q & ~start_set) | kill_set;
     end
   end
 
   // Queue jobs for the issuer and the consumer
-  logic       issue_job_valid;
-  logic       issue_job_pop;
-  job_entry_t issue_job;
-  logic       consume_job_valid;
-  logic       consume_job_pop;
-  job_entry_t consume_job;
+  logic            issue_job_valid;
+  logic            issue_job_pop;
+  logic [JobW-1:0] issue_job;
+  logic            consume_job_valid;
+  logic            consume_job_pop;
+  logic [JobW-1:0] consume_job;
 
   cur_fifo #(
-      .data_t(job_entry_t),
+      .data_t(logic [JobW-1:0]),
       .Depth (MaxJobs)
   ) u_issue_jobs (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (job_start_valid_i && consume_job_ready),
       .in_ready_o (issue_job_ready),
-      .in_data_i  (new_job),
+      .in_data_i  (job_start_i),
       .out_valid_o(issue_job_valid),
       .out_ready_i(issue_job_pop),
       .out_data_o (issue_job),
@@ -126,14 +127,14 @@ module cur_idx_offs #(
   );
 
   cur_fifo #(
-      .data_t(job_entry_t),
+      .data_t(logic [JobW-1:0]),
       .Depth (MaxJobs)
   ) u_consume_jobs (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (job_start_valid_i && issue_job_ready),
       .in_ready_o (consume_job_ready),
-      .in_data_i  (new_job),
+      .in_data_i  (job_start_i),
       .out_valid_o(consume_job_valid),
       .out_ready_i(consume_job_pop),
       .out_data_o (consume_job),
@@ -142,7 +143,7 @@ module cur_idx_offs #(
 
   // Issue offset bursts
   logic                  issue_active_q;
-  logic    [   SeqW-1:0] issue_seq_q;
+  logic    [   JobW-1:0] issue_job_q;
   logic    [  AddrW-1:0] issue_addr_q;
   logic    [ BytesW-1:0] issue_left_q;
   logic    [  ElemW-1:0] issue_elem_q;
@@ -155,8 +156,17 @@ module cur_idx_offs #(
   burst_t                burst_in;
   logic                  beat_pop;
   desc_t                 issue_desc;
+  logic                  issue_killed;
 
-  assign issue_desc = job_desc(job_table_i, issue_job.job);
+  assign issue_desc = job_desc(job_table_i, issue_job);
+
+  // Look up whether the held job was stopped
+  always_comb begin
+    issue_killed = 1'b0;
+    for (int j = 0; j < Cfg.jobs; j++) begin
+      if (issue_job_q == JobW'(j)) issue_killed = killed_q[j];
+    end
+  end
 
   // Start the next job; a job of no bags reads nothing
   assign issue_job_pop = issue_job_valid && !issue_active_q;
@@ -194,7 +204,7 @@ module cur_idx_offs #(
     last_burst = (covered == issue_left_q);
   end
 
-  assign issue = issue_active_q && !killed_q[issue_seq_q] && burst_ready
+  assign issue = issue_active_q && !issue_killed && burst_ready
       && (credit_q >= CreditW'(MaxBurst)) && (!ar_valid_q || ar_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -205,7 +215,7 @@ module cur_idx_offs #(
     end else begin
       if (issue_job_pop) begin
         issue_active_q <= (issue_desc.bag_count != '0);
-      end else if (issue_active_q && (killed_q[issue_seq_q] || (issue && last_burst))) begin
+      end else if (issue_active_q && (issue_killed || (issue && last_burst))) begin
         issue_active_q <= 1'b0;
       end
       if (issue) begin
@@ -219,7 +229,7 @@ module cur_idx_offs #(
 
   always_ff @(posedge clk_i) begin
     if (issue_job_pop) begin
-      issue_seq_q  <= issue_job.seq;
+      issue_job_q  <= issue_job;
       issue_addr_q <= issue_desc.offsets_addr;
       issue_wide_q <= issue_desc.offset64;
       issue_elem_q <= '0;
@@ -249,7 +259,7 @@ module cur_idx_offs #(
 
   // Record each burst for the in-order responses
   assign burst_push     = issue;
-  assign burst_in.seq   = issue_seq_q;
+  assign burst_in.job   = issue_job_q;
   assign burst_in.lane  = issue_wide_q ? {1'b0, head_offset[3]} : head_offset[3:2];
   assign burst_in.count = count;
   assign burst_in.wide  = issue_wide_q;
@@ -346,16 +356,30 @@ module cur_idx_offs #(
   desc_t                               consume_desc;
   logic   [                      63:0] element;
   logic                                kill_valid;
-  logic   [                  SeqW-1:0] kill_seq;
+  logic   [                  JobW-1:0] kill_job;
+  logic                                burst_killed;
+  logic                                consume_killed;
+  logic                                consume_abort;
 
-  logic   [               MaxJobs-1:0] abort_any;
-
-  assign abort_any    = MaxJobs'(abort_i);
-  assign consume_desc = job_desc(job_table_i, consume_job.job);
+  assign consume_desc = job_desc(job_table_i, consume_job);
   assign lane         = in_burst_q ? lane_q : burst.lane;
   assign left         = in_burst_q ? left_q : burst.count;
   assign last_lane    = burst.wide ? 2'd1 : 2'd3;
   assign token_room   = (3'(bag_count) + bags_pending) < 3'(BagFifoDepth);
+
+  // Look up the stopped and aborted flags of the head burst and the current job
+  always_comb begin
+    burst_killed   = 1'b0;
+    consume_killed = 1'b0;
+    consume_abort  = 1'b0;
+    for (int j = 0; j < Cfg.jobs; j++) begin
+      if (burst.job == JobW'(j)) burst_killed = killed_q[j];
+      if (consume_job == JobW'(j)) begin
+        consume_killed = killed_q[j];
+        consume_abort  = abort_i[j];
+      end
+    end
+  end
 
   // Pick the element of the current lane
   always_comb begin
@@ -373,16 +397,15 @@ module cur_idx_offs #(
     consume_job_pop = 1'b0;
     kill_set        = '0;
     token           = '0;
-    token.seq       = consume_job.seq;
-    token.job       = consume_job.job;
+    token.job       = consume_job;
     token.elem      = elem_q;
     token.value     = element;
-    if (kill_valid) kill_set[kill_seq] = 1'b1;
-    if (burst_valid && done_valid && killed_q[burst.seq]) begin
+    if (kill_valid) kill_set = job_mask(kill_job);
+    if (burst_valid && done_valid && burst_killed) begin
       // Drop the rest of a stopped job
       step    = 1'b1;
       discard = 1'b1;
-    end else if (consume_job_valid && killed_q[consume_job.seq]) begin
+    end else if (consume_job_valid && consume_killed) begin
       consume_job_pop = 1'b1;
     end else if (consume_job_valid && token_room) begin
       if (end_due_q || (consume_desc.bag_count == '0)) begin
@@ -390,17 +413,17 @@ module cur_idx_offs #(
         token.elem      = ElemW'(consume_desc.bag_count);
         token_valid     = 1'b1;
         consume_job_pop = 1'b1;
-      end else if (abort_any[consume_job.job]) begin
-        token.kind                = TokAbort;
-        token_valid               = 1'b1;
-        consume_job_pop           = 1'b1;
-        kill_set[consume_job.seq] = 1'b1;
-      end else if (burst_valid && done_valid && (burst.seq == consume_job.seq)) begin
+      end else if (consume_abort) begin
+        token.kind      = TokAbort;
+        token_valid     = 1'b1;
+        consume_job_pop = 1'b1;
+        kill_set        = kill_set | job_mask(consume_job);
+      end else if (burst_valid && done_valid && (burst.job == consume_job)) begin
         if (beat_err) begin
-          token.kind                = TokError;
-          token_valid               = 1'b1;
-          consume_job_pop           = 1'b1;
-          kill_set[consume_job.seq] = 1'b1;
+          token.kind      = TokError;
+          token_valid     = 1'b1;
+          consume_job_pop = 1'b1;
+          kill_set        = kill_set | job_mask(consume_job);
         end else begin
           token.kind  = TokElem;
           token_valid = 1'b1;
@@ -493,7 +516,7 @@ module cur_idx_offs #(
   logic              order_error;
   logic              high_match;
   logic              dead_q;
-  logic   [SeqW-1:0] dead_seq_q;
+  logic   [JobW-1:0] dead_job_q;
   logic              bag_push;
   bag_t              bag_in;
   logic              ends_job;
@@ -534,7 +557,7 @@ module cur_idx_offs #(
     bag_in.start  = c2_prev_q[PosW-1:0];
     bag_in.len    = c2_low_q[LenW-1:0];
     bag_in.status = StatusOk;
-    if (c2_valid_q && !(dead_q && (dead_seq_q == c2_q.seq))) begin
+    if (c2_valid_q && !(dead_q && (dead_job_q == c2_q.job))) begin
       unique case (c2_q.kind)
         TokElem: begin
           if (c2_q.elem != '0) begin
@@ -566,23 +589,63 @@ module cur_idx_offs #(
   end
 
   assign kill_valid = ends_job;
-  assign kill_seq   = c2_q.seq;
+  assign kill_job   = c2_q.job;
 
+  // Forget the stopped job once another job's token passes or its slot starts again
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dead_q <= 1'b0;
     end else if (ends_job) begin
       dead_q <= 1'b1;
-    end else if (c2_valid_q && (c2_q.seq != dead_seq_q)) begin
+    end else if ((c2_valid_q && (c2_q.job != dead_job_q))
+        || (job_start && (job_start_i == dead_job_q))) begin
       dead_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (ends_job) dead_seq_q <= c2_q.seq;
+    if (ends_job) dead_job_q <= c2_q.job;
   end
 
   assign bags_pending = 3'(c1_valid_q) + 3'(c2_valid_q);
+
+  // Count each job's bursts until the consumer pops them, and note the jobs the issuer holds
+  // The last bag of a stopped job is held here until its bursts are answered and dropped,
+  // because its record must follow the last read that it issued.
+  logic [Cfg.jobs-1:0]            own_q;
+  logic [Cfg.jobs-1:0][OpenW-1:0] open_q;
+  logic                           issue_done;
+  logic [    JobW-1:0]            issue_done_job;
+  logic [Cfg.jobs-1:0]            busy;
+  logic                           bag_busy;
+  logic                           fifo_valid;
+
+  assign issue_done = (issue_job_pop && (issue_desc.bag_count == '0))
+      || (issue_active_q && (issue_killed || (issue && last_burst)));
+  assign issue_done_job = issue_job_pop ? issue_job : issue_job_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_q  <= '0;
+      open_q <= '0;
+    end else begin
+      own_q <= (own_q | start_set) & ~(issue_done ? job_mask(issue_done_job) : '0);
+      for (int j = 0; j < Cfg.jobs; j++) begin
+        open_q[j] <= open_q[j] + OpenW'(issue && (issue_job_q == JobW'(j)))
+            - OpenW'(burst_pop && (burst.job == JobW'(j)));
+      end
+    end
+  end
+
+  always_comb begin
+    bag_busy = 1'b0;
+    for (int j = 0; j < Cfg.jobs; j++) begin
+      busy[j] = own_q[j] || (open_q[j] != '0);
+      if (bag_o.job == JobW'(j)) bag_busy = busy[j];
+    end
+  end
+
+  assign bag_valid_o = fifo_valid && !(bag_o.last && bag_busy);
 
   cur_fifo #(
       .data_t(bag_t),
@@ -593,8 +656,8 @@ module cur_idx_offs #(
       .in_valid_i (bag_push),
       .in_ready_o (bag_fifo_ready),
       .in_data_i  (bag_in),
-      .out_valid_o(bag_valid_o),
-      .out_ready_i(bag_ready_i),
+      .out_valid_o(fifo_valid),
+      .out_ready_i(bag_ready_i && bag_valid_o),
       .out_data_o (bag_o),
       .count_o    (bag_count)
   );
@@ -641,6 +704,40 @@ module cur_idx_offs #(
       bag_valid_o && !bag_ready_i |=> bag_valid_o && $stable(
       bag_o
   ));
+
+  // Take a beat only for the job that issued its burst
+  a_beat_own_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      step && !discard |-> consume_job_valid && (burst.job == consume_job) && !burst_killed);
+
+  // Issue only for a held job, and start a slot only once it is drained
+  logic issue_owned;
+  logic start_idle;
+  logic pop_counted;
+
+  assign issue_owned = (own_q & job_mask(issue_job_q)) != '0;
+  assign start_idle  = (busy & job_mask(job_start_i)) == '0;
+
+  always_comb begin
+    pop_counted = 1'b0;
+    for (int j = 0; j < Cfg.jobs; j++) begin
+      if (burst.job == JobW'(j)) pop_counted = open_q[j] != '0;
+    end
+  end
+
+  a_issue_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> issue_owned);
+
+  a_start_drained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_start |-> start_idle);
+
+  a_pop_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) burst_pop |-> pop_counted);
+
+  // Let a job's last bag leave only once no burst of the job is left
+  a_last_bag_drained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bag_valid_o && bag_o.last |-> !bag_busy && !(burst_valid && (burst.job == bag_o.job)));
 
   a_burst_in_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
