@@ -420,6 +420,37 @@ class Scenario:
         self.write_error_ranges.clear()
         self.cmd("ERRCLR")
 
+    # Reads of a job that ends early
+    def slow_range(self, lo, hi, extra):
+        """Reads that start in [lo, hi] take extra cycles more, on top of slow(). Of several such
+        ranges that hold a read's address, the largest extra applies."""
+        self.cmd("SLOWADD", lo, hi, extra)
+
+    def index_ar_gap(self, percent):
+        """The index port alone holds ARREADY low in this percent of cycles."""
+        self.cmd("IDXARGAP", percent)
+
+    def wait_index_read(self, lo, hi, limit=POLL_LIMIT):
+        """Wait until the index port has accepted a read that touches [lo, hi]."""
+        self.cmd("WAITAR", lo, hi, limit)
+
+    def wait_index_request(self, lo, hi, limit=POLL_LIMIT):
+        """Wait until the index port presents a read that touches [lo, hi], accepted or not."""
+        self.cmd("WAITARV", lo, hi, limit)
+
+    def watch_job_reads(self, ring, job):
+        """Have the testbench check that the next job of the ring writes its record only after its
+        last index-port read beat, and reads its arrays no more after that."""
+        r = self.rings[ring]
+        slot = (r.cpl_tail + len(r.pending)) % r.cpl_size
+        spans = job_arrays(job)
+        spans += [(1, 0)] * (3 - len(spans))
+        self.cmd("JOBWATCH", r.cpl_base + m.CPL_BYTES * slot, *[x for span in spans for x in span])
+
+    def check_job_reads(self):
+        """Every watched record written, each job seen reading its arrays."""
+        self.cmd("JOBCHECK")
+
     def check_stream_done(self):
         self.cmd("SINKDONE")
 
@@ -493,6 +524,17 @@ def run_jobs(s, jobs, ring=0, ids=True):
     s.submit(ring, jobs)
     s.expect_records(ring, len(jobs))
     s.check_stream_done()
+
+
+def job_arrays(job, beat=16):
+    """Offsets, indices and weights arrays of a job, widened to whole index-port beats."""
+    osz = 8 if job.offset64 else 4
+    isz = 8 if job.index64 else 4
+    spans = [(job.offsets_addr, job.offsets_addr + osz * len(job.offsets) - 1),
+             (job.indices_addr, job.indices_addr + isz * max(job.base_pos + len(job.flat), 1) - 1)]
+    if job.weights_en:
+        spans.append((job.weights_addr, job.weights_addr + 4 * max(job.base_pos + len(job.flat), 1) - 1))
+    return [(lo & ~(beat - 1), hi | (beat - 1)) for lo, hi in spans]
 
 
 def bus_error_result(job, result, ranges, beat=16):

@@ -5,6 +5,7 @@ dv/tb/tb_mem_pkg.sv
 dv/tb/tb_axi_mem.sv
 dv/tb/tb_axis_sink.sv
 dv/tb/tb_axi_wr.sv
+dv/tb/tb_job_reads.sv
 dv/tb/tb_top.sv
 dv/tb/tb_binds.sv
 dv/tb/tb_write_log.sv

@@ -220,7 +220,8 @@ module tb_axi_mem #(
         b.addr = ar_addr_i;
         b.len  = ar_len_i;
         b.beat = 0;
-        b.due  = cycle + draw_range(DrawLatency, lat_max, lat_min) + extra_latency(ar_addr_i);
+        b.due  = cycle + draw_range(DrawLatency, lat_max, lat_min) + extra_latency(ar_addr_i) +
+                 range_latency(ar_addr_i);
         b.taken = now;
         b.data.delete();
 
@@ -248,6 +249,7 @@ module tb_axi_mem #(
         reads.push_back(b);
       end
       ar_ready_o <= !gap(ar_gap);
+      if (!RowPort && idx_ar_gap != 0 && gap(idx_ar_gap)) ar_ready_o <= 1'b0;
 
       // Retire the beat on the bus
       if (r_valid_o && r_ready_i) begin

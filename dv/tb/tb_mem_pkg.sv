@@ -24,6 +24,13 @@ package tb_mem_pkg;
   int unsigned r_gap = 0;
   int unsigned w_gap = 0;
 
+  // Further slow address ranges, each with its own extra latency, and the percent of cycles in
+  // which the index port alone holds ARREADY low
+  addr_t slow_more_lo[$];
+  addr_t slow_more_hi[$];
+  int unsigned slow_more_extra[$];
+  int unsigned idx_ar_gap = 0;
+
   // Read return order: 0 random; 1 released in batches of 128 cycles, even reads of a port first
   int unsigned read_order = 0;
 
@@ -186,6 +193,17 @@ package tb_mem_pkg;
   // Extra latency of reads that start in the slow address range
   function automatic int unsigned extra_latency(addr_t addr);
     return (addr >= slow_lo && addr <= slow_hi) ? slow_extra : 0;
+  endfunction
+
+  // Largest extra latency of the further slow ranges that hold the address
+  function automatic int unsigned range_latency(addr_t addr);
+    int unsigned extra;
+    extra = 0;
+    foreach (slow_more_lo[i]) begin
+      if (addr >= slow_more_lo[i] && addr <= slow_more_hi[i] && slow_more_extra[i] > extra)
+        extra = slow_more_extra[i];
+    end
+    return extra;
   endfunction
 
   function automatic bit gap(int unsigned percent);

@@ -298,6 +298,29 @@ module tb_top;
       .b_ready_i (idx_req.b_ready)
   );
 
+  // Reads of watched jobs against their records
+  tb_job_reads #(
+      .IdW      (IdxIdW),
+      .BeatBytes(IdxDataW / 8)
+  ) job_reads (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .ar_valid_i(idx_req.ar_valid),
+      .ar_ready_i(idx_rsp.ar_ready),
+      .ar_id_i   (idx_req.ar.id),
+      .ar_addr_i (idx_req.ar.addr),
+      .ar_len_i  (idx_req.ar.len),
+      .r_valid_i (idx_rsp.r_valid),
+      .r_ready_i (idx_req.r_ready),
+      .r_id_i    (idx_rsp.r.id),
+      .r_last_i  (idx_rsp.r.last),
+      .aw_valid_i(idx_req.aw_valid),
+      .aw_ready_i(idx_rsp.aw_ready),
+      .aw_addr_i (idx_req.aw.addr),
+      .w_valid_i (idx_req.w_valid),
+      .w_ready_i (idx_rsp.w_ready)
+  );
+
   // Row memories, one per port
   for (genvar p = 0; p < Ports; p++) begin : g_row
     logic              unused_aw_ready;
@@ -1022,6 +1045,35 @@ module tb_top;
                  rdata,
                  err
                  ));
+        end
+        "SLOWADD": begin
+          void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
+          slow_more_lo.push_back(a);
+          slow_more_hi.push_back(b);
+          slow_more_extra.push_back(c);
+        end
+        "IDXARGAP": begin
+          void'($sscanf(line, "%s %h", cmd, a));
+          idx_ar_gap = a;
+        end
+        "JOBWATCH": begin
+          logic [63:0] f;
+          logic [63:0] g;
+          void'($sscanf(line, "%s %h %h %h %h %h %h %h", cmd, a, b, c, d, e, f, g));
+          job_reads.watch(a, b, c, d, e, f, g);
+        end
+        "JOBCHECK": job_reads.check_all();
+        "WAITAR", "WAITARV": begin
+          void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
+          start = cycle;
+          forever begin
+            @(negedge clk);
+            if (cmd == "WAITAR" ? job_reads.seen_read(a, b) : job_reads.presenting(a, b)) break;
+            if (cycle - start > longint'(c)) begin
+              fail($sformatf("waited %0d cycles for an index-port read of %h to %h", c, a, b));
+              break;
+            end
+          end
         end
         "END": break;
         default: fail($sformatf("unknown program command '%s'", cmd));
