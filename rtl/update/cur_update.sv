@@ -556,6 +556,49 @@ module cur_update #(
       bwd_valid_i && !bwd_ready_o |=> bwd_valid_i && $stable(
       bwd_i
   ));
+
+  // Mark the entries whose row or state read failed until they are released
+  logic [Entries-1:0] row_failed_q;
+  logic [Entries-1:0] state_failed_q;
+  logic               wcmd_held_q;
+  logic               beat_failed;
+  logic [   HazW-1:0] beat_entry;
+  logic [   HazW-1:0] wcmd_entry;
+  logic               wcmd_row;
+
+  assign beat_failed = beat_valid_i && (beat_i.status == StatusReadError);
+  assign beat_entry  = beat_i.win[HazW-1:0];
+  assign wcmd_entry  = wcmd_o.tag[HazW-1:0];
+  assign wcmd_row    = wcmd_o.tag[WrTagW-1:HazW] == WrTagRow;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_failed_q   <= '0;
+      state_failed_q <= '0;
+      wcmd_held_q    <= 1'b0;
+    end else begin
+      if (release_valid) begin
+        row_failed_q[release_entry]   <= 1'b0;
+        state_failed_q[release_entry] <= 1'b0;
+      end
+      if (beat_failed && (beat_i.slot == UpdRdRow)) begin
+        row_failed_q[beat_entry] <= 1'b1;
+      end
+      if (beat_failed && (beat_i.slot == UpdRdState)) begin
+        state_failed_q[beat_entry] <= 1'b1;
+      end
+      wcmd_held_q <= wcmd_valid_o && !wcmd_ready_i;
+    end
+  end
+
+  // No write command is raised for a row or state word whose read failed
+  a_failed_row_unwritten :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wcmd_valid_o && !wcmd_held_q && wcmd_row |-> !row_failed_q[wcmd_entry]);
+
+  a_failed_state_unwritten :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wcmd_valid_o && !wcmd_held_q && !wcmd_row |-> !state_failed_q[wcmd_entry]);
 `endif
 
 endmodule

@@ -403,6 +403,12 @@ module cur_update_ctl_job #(
     end
   end
 
+  // Halt on a failing row, state or gradient beat as it arrives. The row path raises no write
+  // command earlier than two cycles after the beat, so the write merge drops the failed row.
+  logic beat_failed;
+
+  assign beat_failed = beat_valid_i && (beat_i.status == StatusReadError);
+
   // Register errors found after the front
   logic event_state_q;
   logic event_row_q;
@@ -549,7 +555,7 @@ module cur_update_ctl_job #(
         stop_bag_q    <= earliest_q.bag;
         stop_pos_q    <= earliest_q.pos;
       end
-      halt_q <= halt_q || ((event_valid & event_halt) != '0);
+      halt_q <= halt_q || beat_failed || ((event_valid & event_halt) != '0);
     end
   end
 
@@ -652,6 +658,9 @@ module cur_update_ctl_job #(
   // Nothing new issues after a read or write error
   a_halt_claims :
   assert property (@(posedge clk_i) disable iff (!rst_ni) halt_q |-> !claim_take);
+
+  a_halt_after_failed_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_failed |=> halt_q);
 
   a_halt_loads :
   assert property (@(posedge clk_i) disable iff (!rst_ni) halt_q |-> !new_valid_i);

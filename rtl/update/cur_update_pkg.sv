@@ -82,8 +82,8 @@ package cur_update_pkg;
     logic [FpW-1:0]       rate;   // k for Adagrad, lr for SGD
   } rctx_t;
 
-  // row path to control: a row is finished, its command and data taken by the write port; err
-  // reports a read error on one of its beats, after which the row is still written
+  // row path to control: a row is finished, its command and data taken by the write port or
+  // dropped after a halt; err reports a read error on one of its beats
   typedef struct packed {
     logic [HazW-1:0] entry;
     logic            err;
