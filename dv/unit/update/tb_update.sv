@@ -266,6 +266,31 @@ module tb_update #(
     end
   end
 
+  // Check that no write command is raised after the first failing read beat of a job, and
+  // none for a row or state word whose read failed
+  bit     read_failed = 1'b0;
+  longint failed_at = 0;
+  bit     wcmd_held = 1'b0;
+
+  always @(posedge clk) begin
+    if (beat_valid && beat.status == StatusReadError && !read_failed) begin
+      read_failed = 1'b1;
+      failed_at   = cycle;
+    end
+    if (wcmd_valid && !wcmd_held) begin
+      if (read_failed && cycle > failed_at) begin
+        $error("write command at %h raised %0d cycles after a failing read beat", wcmd.addr,
+               cycle - failed_at);
+        errors++;
+      end
+      if (faulty(longint'(wcmd.addr), longint'(wcmd.addr) + longint'(wcmd.bytes) - 1, 1'b0)) begin
+        $error("write command at %h whose read failed", wcmd.addr);
+        errors++;
+      end
+    end
+    wcmd_held = wcmd_valid && !wcmd_ready;
+  end
+
   // Make early writes visible at their cycle
   always @(negedge clk) begin
     foreach (resps[i]) begin
@@ -401,6 +426,9 @@ module tb_update #(
     bit err_placed = 1'b0;
     int oob_index = -1;
     int err_index = -1;
+
+    // Start the job with no failing read seen
+    read_failed = 1'b0;
 
     // Build the batch
     for (int b = 0; b < bags; b++) begin
