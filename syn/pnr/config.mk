@@ -66,12 +66,22 @@ ifneq ($(filter $(DESIGN_NAME),$(PNR_MACRO_UNITS)),)
 export HOLD_SLACK_MARGIN = 20
 endif
 
-# Time data pins only until placement has buffered the resets
-export PRE_FLOORPLAN_TCL           = $(PNR_HOME)/syn/pnr/data_pins.tcl
-export PRE_MACRO_PLACE_TCL         = $(PNR_HOME)/syn/pnr/data_pins.tcl
-export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(PNR_HOME)/syn/pnr/data_pins.tcl
-export PRE_IO_PLACEMENT_TCL        = $(PNR_HOME)/syn/pnr/data_pins.tcl
-export PRE_GLOBAL_PLACE_TCL        = $(PNR_HOME)/syn/pnr/data_pins.tcl
+# Time data pins only until placement buffers the resets in its repair, and the reset
+# pins too from that stage on
+export PRE_FLOORPLAN_TCL                = $(PNR_HOME)/syn/pnr/data_pins.tcl
+export PRE_MACRO_PLACE_TCL              = $(PNR_HOME)/syn/pnr/data_pins.tcl
+export PRE_GLOBAL_PLACE_SKIP_IO_TCL     = $(PNR_HOME)/syn/pnr/data_pins.tcl
+export PRE_IO_PLACEMENT_TCL             = $(PNR_HOME)/syn/pnr/data_pins.tcl
+export PRE_GLOBAL_PLACE_TCL             = $(PNR_HOME)/syn/pnr/data_pins.tcl
+export PRE_RESIZE_TCL                   = $(PNR_HOME)/syn/pnr/reset_pins.tcl
+export PRE_DETAIL_PLACE_TCL             = $(PNR_HOME)/syn/pnr/reset_pins.tcl
+export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(PNR_HOME)/syn/pnr/reset_pins.tcl
+export PRE_CTS_TCL                      = $(PNR_HOME)/syn/pnr/reset_pins.tcl
+export PRE_GLOBAL_ROUTE_TCL             = $(PNR_HOME)/syn/pnr/reset_pins.tcl
+export PRE_DETAIL_ROUTE_TCL             = $(PNR_HOME)/syn/pnr/reset_pins.tcl
+export PRE_FILLCELL_TCL                 = $(PNR_HOME)/syn/pnr/reset_pins.tcl
+export PRE_DENSITY_FILL_TCL             = $(PNR_HOME)/syn/pnr/reset_pins.tcl
+export PRE_FINAL_REPORT_TCL             = $(PNR_HOME)/syn/pnr/reset_pins.tcl
 
 # Keep vias off the RAM macros' pin edges, which routed clean only where the router entered the
 # pins along M4 from outside the macro

@@ -8,9 +8,13 @@ from pathlib import Path
 
 CORNERS = ("wc", "bc")
 CHECKS = ("setup", "hold")
+RESET_CHECKS = ("recovery", "removal")
 EQUIVALENCE_KEYS = ("netlist", "equivalence", "equivalence_exit", "equivalence_seconds")
 SUMMARY_KEYS = ["cells", "flops", "macros", "core_area", "utilization", "unrouted_nets"] + [
     f"{corner}_{check}_{kind}" for corner in CORNERS for check in CHECKS for kind in ("ws", "tns")
+] + ["reset_pins", "sync_clears"] + [
+    f"{corner}_{check}_{kind}" for corner in CORNERS for check in RESET_CHECKS
+    for kind in ("pins", "ws")
 ]
 SYNTH_KEYS = ("cells", "registers", "slack")
 
@@ -23,6 +27,11 @@ def number(value):
     if not re.fullmatch(r"-?\d+(?:\.\d+)?", value):
         raise ValueError(value)
     return float(value)
+
+
+def number_or_none(value):
+    """A slack, or none where no pin has the check."""
+    return None if value == "none" else number(value)
 
 
 def read_pairs(path, keys, required, convert):
@@ -64,7 +73,10 @@ def read_unit(out_dir, signoff_dir):
     if len(found) != 1:
         raise ReportError(f"{out_dir}: expected one report folder, found {len(found)}")
     reports = found[0]
-    unit = read_pairs(reports / "6_summary.rpt", SUMMARY_KEYS, SUMMARY_KEYS, number)
+    unit = read_pairs(reports / "6_summary.rpt", SUMMARY_KEYS, SUMMARY_KEYS, number_or_none)
+    for key, value in unit.items():
+        if value is None and not key.endswith(tuple(f"_{check}_ws" for check in RESET_CHECKS)):
+            raise ReportError(f"{reports / '6_summary.rpt'}: no value for {key}")
     unit["drc"] = count_drc(reports / "5_route_drc.rpt")
     unit["equivalence"] = read_pairs(Path(signoff_dir) / "equivalence.txt", EQUIVALENCE_KEYS,
                                      ("equivalence",), str)["equivalence"]
@@ -76,6 +88,19 @@ def failures_of(unit):
     for corner in CORNERS:
         for check in CHECKS:
             if unit[f"{corner}_{check}_ws"] < 0:
+                failures.append(f"negative {check} slack at {corner.upper()}")
+    # Every driven set and clear pin is checked, but the synchronizer's own clears
+    expected = unit["reset_pins"] - unit["sync_clears"]
+    for corner in CORNERS:
+        for check in RESET_CHECKS:
+            pins = unit[f"{corner}_{check}_pins"]
+            worst = unit[f"{corner}_{check}_ws"]
+            if pins != expected:
+                failures.append(f"{check} checked on {pins:.0f} of {expected:.0f} reset pins "
+                                f"at {corner.upper()}")
+            elif worst is None and expected > 0:
+                failures.append(f"no {check} slack at {corner.upper()}")
+            elif worst is not None and worst < 0:
                 failures.append(f"negative {check} slack at {corner.upper()}")
     if unit["unrouted_nets"] > 0:
         failures.append("unrouted nets")
@@ -90,6 +115,14 @@ def slack(unit, corner, check):
     return f"{unit[f'{corner}_{check}_ws']:.1f} / {unit[f'{corner}_{check}_tns']:.1f}"
 
 
+def reset_slack(unit, corner):
+    figures = []
+    for check in RESET_CHECKS:
+        worst = unit[f"{corner}_{check}_ws"]
+        figures.append("none" if worst is None else f"{worst:.1f}")
+    return " / ".join(figures)
+
+
 def main(argv):
     parser = argparse.ArgumentParser(description="Layout report of the units of one build")
     parser.add_argument("--build", required=True)
@@ -100,7 +133,8 @@ def main(argv):
         parser.error("units come as UNIT LAYOUT_DIR SIGNOFF_DIR")
 
     header = ["unit", "cells", "flops", "macros", "util %", "WC setup WNS / TNS",
-              "WC hold WNS / TNS", "BC setup WNS / TNS", "BC hold WNS / TNS", "unrouted",
+              "WC hold WNS / TNS", "BC setup WNS / TNS", "BC hold WNS / TNS", "WC recovery / removal",
+              "BC recovery / removal", "reset pins", "unrouted",
               "DRC", "equivalence"]
     rows = []
     problems = []
@@ -118,6 +152,8 @@ def main(argv):
             name, f"{unit['cells']:,.0f}", f"{unit['flops']:,.0f}", f"{unit['macros']:.0f}",
             f"{unit['utilization']:.1f}", slack(unit, "wc", "setup"), slack(unit, "wc", "hold"),
             slack(unit, "bc", "setup"), slack(unit, "bc", "hold"),
+            reset_slack(unit, "wc"), reset_slack(unit, "bc"),
+            f"{unit['reset_pins']:.0f} ({unit['sync_clears']:.0f} cut)",
             f"{unit['unrouted_nets']:.0f}", str(unit["drc"]), unit["equivalence"]])
         problems += [f"{name}: {failure}" for failure in failures_of(unit)]
 

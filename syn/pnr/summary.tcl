@@ -59,5 +59,52 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Count the registers' set and clear pins that a signal drives, apart from tie cells
+set reset_pins 0
+set sync_clears 0
+foreach pin [all_registers -async_pins] {
+  set drivers [get_pins -quiet -of_objects [get_nets -quiet -of_objects $pin] -filter "direction == output"]
+  set tied 1
+  foreach driver $drivers {
+    if {![string match TIE* [get_property [get_cells -of_objects $driver] ref_name]]} {
+      set tied 0
+    }
+  }
+  if {$tied && [llength [get_ports -quiet -of_objects [get_nets -quiet -of_objects $pin]]] > 0} {
+    set tied 0
+  }
+  if {$tied} {
+    continue
+  }
+  incr reset_pins
+  if {[string match *u_rst_sync*sync_q* [get_full_name $pin]]} {
+    incr sync_clears
+  }
+}
+puts $summary "reset_pins $reset_pins"
+puts $summary "sync_clears $sync_clears"
+
+# Report recovery and removal per corner, with the number of pins that each checks
+set reset_file $::env(REPORTS_DIR)/6_reset_checks.rpt
+report_check_types -recovery -removal > $reset_file
+foreach corner $::env(CORNERS) {
+  foreach {check side} {recovery max removal min} {
+    set ends [find_timing_paths -path_group asynchronous -path_delay $side -scenes $corner \
+                -group_path_count [expr {$reset_pins + 1}] -endpoint_path_count 1 -sort_by_slack]
+    set key "[string tolower $corner]_$check"
+    puts $summary "${key}_pins [llength $ends]"
+    if {[llength $ends] > 0} {
+      puts $summary [format "%s_ws %.2f" $key [expr {[[lindex $ends 0] slack] * 1e12}]]
+    } else {
+      puts $summary "${key}_ws none"
+    }
+  }
+  report_checks -path_group asynchronous -path_delay min_max -scenes $corner >> $reset_file
+  if {[llength [get_ports -quiet rst_ni]] > 0} {
+    report_checks -from [get_ports rst_ni] -to [all_outputs] -path_delay min_max -scenes $corner \
+      >> $reset_file
+  }
+}
+
 close $summary
 puts "summary: $summary_file"

@@ -31,7 +31,7 @@ module cur_unit_glue
         .Inputs(Feeds)
     ) u_row_arb (
         .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
+        .rst_ni     (rst_no),
         .in_valid_i (in_valid_i[r]),
         .in_ready_o (in_ready_o[r]),
         .in_beat_i  (in_beat_i[r]),
