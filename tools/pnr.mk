@@ -33,7 +33,12 @@ PNR_SYNTH_RUN = rm -rf $(PNR_SYNTH_OUT) && mkdir -p $(PNR_SYNTH_OUT) && \
     $(SYNTH) tools/synth.tcl $(PNR_TOP) $(PNR_F) $(PNR_SYNTH_OUT) $(PNR_SOURCES) 2>&1; \
     echo $$? > $(PNR_SYNTH_OUT)/status; } > $(PNR_SYNTH_OUT)/synth.log && \
   grep 'FLOW-04[0246]' $(PNR_SYNTH_OUT)/synth.log; \
-  test "$$(cat $(PNR_SYNTH_OUT)/status)" = 0
+  test "$$(cat $(PNR_SYNTH_OUT)/status)" = 0 && \
+  $(PNR_SDC_CHECK)
+
+# Fail on a constraint that synthesis could not run, which gatesyn only warns of (SDC-002)
+PNR_SDC_CHECK = if grep 'SDC-002' $(PNR_SYNTH_OUT)/synth.log; then \
+  echo "pnr: synthesis of $(PNR_TOP) did not run every constraint"; false; fi
 
 # Flow from a fresh results folder; -o keeps make from running the flow's own synthesis
 PNR_FLOW_RUN = rm -rf $(addprefix $(abspath $(PNR_OUT))/,results logs reports objects) && \
