@@ -189,13 +189,28 @@ Constraints
 The clock is 1,739 ps and is timed at two corners, WC (slow cells, 0.63 V, 100 C) and BC (fast
 cells, 0.77 V, 25 C). Every input of a unit has a maximum delay of 20% and a minimum of 5% of the
 period, and every output a maximum of 20% and a minimum of 0%. This is stricter than what a unit
-sees inside its build, where most of its ports face registers of the next unit. The one timing
-exception is the false path from ``rst_ni``, whose release passes through the reset
-synchronizer. The reset nets are buffered only at placement, so the stages before it time data
-pins only, and recovery and removal checks count from the placement repair on
-(``syn/pnr/data_pins.tcl``). Synthesis for layout runs under a 5% late derate
-(``PNR_SYNTH_DERATE``), as room for what layout loses against the estimate of synthesis. The
-layout itself is timed without it.
+sees inside its build, where most of its ports face registers of the next unit. Synthesis for
+layout runs under a 5% late derate (``PNR_SYNTH_DERATE``), as room for what layout loses against
+the estimate of synthesis. The layout itself is timed without it.
+
+In every unit but ``glue``, ``rst_ni`` is the output of the build's reset synchronizer, a flop on
+the same clock, and it is timed as a data input with the same input delays. The layout therefore
+checks recovery and removal at every asynchronous set and clear of the unit, and the paths from
+``rst_ni`` through logic to outputs, such as the readies that the reorder buffer, the register
+file, the cache and the write port hold low in reset. Both corners check them from the placement
+repair on, which buffers the reset nets (``syn/pnr/reset_pins.tcl``). The stages before it time
+data pins only (``syn/pnr/data_pins.tcl``), because the unbuffered reset nets would draw the
+whole repair effort. Each stage of the flow is a run of its own, so the setting is made in every
+stage.
+
+The one timing exception is a false path from ``rst_ni`` to the asynchronous pins of the reset
+synchronizer's two flops (``u_rst_sync.sync_q``), in the tops that hold the synchronizer, which
+are the whole builds and ``glue``. There the port is asserted asynchronously and released
+through the synchronizer, so these two checks have no clock to be timed against. The
+synchronizer's output is timed as any flop, into every clear of the build and, in ``glue``, into
+the ``rst_no`` output. The constraints find the synchronizer's flops by name and stop with an
+error where a build or ``glue`` lacks them, or where another unit holds them. Synthesis only
+warns of a constraint that it cannot run, and the layout's synthesis step fails on that warning.
 
 Every array over 4,096 bits is a macro behind the RAM wrappers. Without the hot-row cache the
 reduced inference build holds 20 ``fakeram7_256x256``, 125 ``fakeregfile_128x64`` and 9
@@ -258,56 +273,73 @@ Results
 -------
 
 A unit passes when every net is routed, the router reports no DRC violation, neither corner
-has negative slack and the routed netlist is proved equal to its RTL. ``make pnr-report`` reads
-the last run of every unit of ``PNR_BUILD``, prints one row a unit and fails unless every unit
-passes. Slack is the worst of the unit at each corner, in ps, and utilization is the share of
-the core that cells and macros take. Every unit of both builds has every net routed, no router
-DRC violation and no negative slack, every routed netlist is proved equal to its RTL, and
-``make pnr-report`` passes on both builds.
+has negative setup, hold, recovery or removal slack, every set and clear pin that a signal
+drives has a recovery and a removal check at both corners (but the synchronizer's own clears in
+``glue``), and the routed netlist is proved equal to its RTL. ``make pnr-report`` reads the last
+run of every unit of ``PNR_BUILD``, prints one row a unit and fails unless every unit passes. A
+summary without recovery or removal figures fails the unit. Slack is the worst of the unit at
+each corner, in ps, and utilization is the share of the core that cells and macros take. The
+worst recovery and removal paths of each corner, and the paths from ``rst_ni`` to outputs, are
+written to ``6_reset_checks.rpt`` among the unit's reports.
+
+The units ``idx``, ``train_idx``, ``train_out_axi`` and the parts of the update unit keep the
+figures of layouts in which ``rst_ni`` was a false path, so their recovery, removal and
+reset-to-output paths have not been timed. Their summaries hold no recovery or removal figures,
+and ``make pnr-report`` fails on both builds until they are laid out again. Every other unit was
+laid out again with the reset timed. It has every net routed, no router DRC violation and no
+negative slack, and its routed netlist is proved equal to its RTL.
 
 The reduced inference build (``make pnr-report``):
 
 .. csv-table::
-   :header: Unit, Cells / flops / macros, Utilization, WC setup / hold (ps), BC setup / hold (ps), Equivalence
+   :header: Unit, Cells / flops / macros, Utilization, WC setup / hold (ps), BC setup / hold (ps), "Recovery / removal, WC and BC (ps)", Equivalence
 
-   ``glue``, "11 / 2 / 0", 0.0%, +1022.8 / +68.1, +1022.8 / +31.5, pass
-   ``regs``, "27,041 / 4,485 / 0", 12.3%, +468.6 / +76.0, +763.2 / +36.7, pass
-   ``idx``, "160,497 / 30,856 / 97", 21.5%, +72.7 / +72.3, +678.4 / +16.8, pass
-   ``split``, "12,943 / 2,059 / 2", 8.2%, +80.1 / +21.2, +661.8 / +25.3, pass
-   ``gather``, "25,911 / 5,377 / 0", 13.2%, +183.2 / +61.6, +838.8 / +26.6, pass
-   ``rob``, "56,245 / 11,373 / 8", 53.2%, +171.7 / +65.2, +767.1 / +17.0, pass
-   ``cache``, "153,997 / 38,025 / 10", 54.6%, +273.6 / +29.7, +722.8 / +19.1, pass
-   ``unpack``, "101,279 / 12,647 / 0", 53.4%, +174.6 / +60.2, +904.0 / +24.4, pass
-   ``reduce``, "30,667 / 5,920 / 4", 19.2%, +124.1 / +66.9, +610.0 / +27.7, pass
-   ``merge``, "60,052 / 9,528 / 30", 51.6%, +76.7 / +43.2, +720.0 / +15.4, pass
-   ``post``, "51,156 / 6,257 / 9", 26.9%, +175.7 / +33.1, +784.8 / +28.7, pass
-   ``out_stream``, "5,715 / 722 / 0", 2.2%, +907.3 / +48.5, +979.5 / +41.4, pass
+   ``glue``, "11 / 2 / 0", 0.0%, +1022.8 / +68.1, +1022.8 / +31.5, "none, only the synchronizer's clears", pass
+   ``regs``, "27,001 / 4,485 / 0", 12.3%, +407.1 / +4.0, +744.2 / +21.1, "+1042.2 / +31.3, +1251.5 / +32.4", pass
+   ``idx``, "160,497 / 30,856 / 97", 21.5%, +72.7 / +72.3, +678.4 / +16.8, not timed, pass
+   ``split``, "12,551 / 2,059 / 2", 8.1%, +162.5 / +33.4, +713.2 / +24.6, "+964.3 / +101.7, +1189.8 / +90.1", pass
+   ``gather``, "25,701 / 5,377 / 0", 13.1%, +184.7 / +58.1, +871.6 / +30.9, "+1239.5 / +67.9, +1334.9 / +52.7", pass
+   ``rob``, "56,842 / 11,373 / 8", 53.4%, +151.8 / +71.3, +658.6 / +15.7, "+668.7 / +204.4, +1048.8 / +123.5", pass
+   ``cache``, "155,926 / 38,025 / 10", 54.9%, +271.6 / +45.0, +690.8 / +12.5, "+383.6 / +208.0, +939.2 / +107.2", pass
+   ``unpack``, "101,622 / 12,647 / 0", 53.5%, +182.9 / +59.5, +910.2 / +24.4, "+998.1 / +72.5, +1229.5 / +62.1", pass
+   ``reduce``, "30,792 / 5,920 / 4", 19.2%, +110.1 / +61.8, +597.6 / +25.9, "+1108.7 / +85.3, +1266.2 / +69.2", pass
+   ``merge``, "57,050 / 9,528 / 30", 51.4%, +170.2 / +44.9, +802.5 / +10.7, "+599.7 / +269.6, +1021.8 / +146.9", pass
+   ``post``, "53,943 / 6,257 / 9", 27.9%, +116.9 / +37.6, +821.1 / +25.0, "+629.4 / +170.9, +1037.5 / +114.0", pass
+   ``out_stream``, "5,731 / 722 / 0", 2.2%, +907.3 / +48.3, +979.5 / +41.4, "+1391.6 / +55.1, +1406.5 / +52.5", pass
 
 The reduced training build (``make pnr-report PNR_BUILD=train_reduced``) also holds the units
 ``glue``, ``split``, ``gather``, ``rob``, ``cache``, ``unpack``, ``reduce``, ``merge`` and
 ``post``, with the figures of the table above. Its other units:
 
 .. csv-table::
-   :header: Unit, Cells / flops / macros, Utilization, WC setup / hold (ps), BC setup / hold (ps), Equivalence
+   :header: Unit, Cells / flops / macros, Utilization, WC setup / hold (ps), BC setup / hold (ps), "Recovery / removal, WC and BC (ps)", Equivalence
 
-   ``train_regs``, "32,226 / 5,775 / 0", 15.0%, +349.1 / +57.3, +714.2 / +37.0, pass
-   ``train_idx``, "200,359 / 38,942 / 101", 21.7%, +13.7 / +69.3, +634.4 / +15.8, pass
-   ``train_out_axi``, "58,895 / 10,196 / 3", 30.8%, +282.3 / +53.5, +881.3 / +21.4, pass
-   ``train_update_front``, "53,345 / 11,755 / 12", 40.3%, +203.2 / +39.3, +715.6 / +10.9, pass
-   ``train_update_adagrad``, "133,738 / 28,704 / 12", 58.3%, +82.0 / +24.5, +634.9 / +12.6, pass
-   ``train_update_grad``, "38,782 / 7,879 / 16", 35.4%, +265.6 / +40.3, +883.0 / +8.5, pass
-   ``train_update_sum``, "64,802 / 9,830 / 48", 54.1%, +206.9 / +44.4, +907.8 / +21.0, pass
-   ``train_update_row_ctl``, "77,246 / 12,828 / 3", 39.0%, +315.1 / +4.6, +918.6 / +12.9, pass
-   ``train_update_lanes``, "77,946 / 9,136 / 0", 53.4%, +163.6 / +45.2, +966.6 / +33.9, pass
-   ``train_update_read``, "1,542 / 192 / 0", 0.6%, +252.5 / +46.3, +668.4 / +40.9, pass
-   ``train_update_write``, "3,064 / 177 / 0", 1.1%, +475.3 / +60.5, +763.3 / +35.4, pass
-   ``train_update_hazard``, "25,491 / 5,267 / 3", 53.7%, +387.6 / +45.9, +791.8 / +9.8, pass
-   ``train_update_rows``, "3,191 / 598 / 3", 53.4%, +761.4 / +25.4, +1081.4 / +25.7, pass
-   ``train_update_job``, "27,343 / 3,864 / 6", 11.0%, +173.2 / +25.4, +671.1 / +15.6, pass
-   ``train_core_merge``, "1,253 / 0 / 0", 0.4%, +604.1 / +152.4, +829.3 / +118.5, pass
+   ``train_regs``, "32,176 / 5,775 / 0", 15.0%, +284.4 / +73.3, +709.9 / +37.4, "+929.2 / +77.4, +1193.6 / +53.5", pass
+   ``train_idx``, "200,359 / 38,942 / 101", 21.7%, +13.7 / +69.3, +634.4 / +15.8, not timed, pass
+   ``train_out_axi``, "58,895 / 10,196 / 3", 30.8%, +282.3 / +53.5, +881.3 / +21.4, not timed, pass
+   ``train_update_front``, "53,345 / 11,755 / 12", 40.3%, +203.2 / +39.3, +715.6 / +10.9, not timed, pass
+   ``train_update_adagrad``, "133,738 / 28,704 / 12", 58.3%, +82.0 / +24.5, +634.9 / +12.6, not timed, pass
+   ``train_update_grad``, "38,782 / 7,879 / 16", 35.4%, +265.6 / +40.3, +883.0 / +8.5, not timed, pass
+   ``train_update_sum``, "64,802 / 9,830 / 48", 54.1%, +206.9 / +44.4, +907.8 / +21.0, not timed, pass
+   ``train_update_row_ctl``, "77,246 / 12,828 / 3", 39.0%, +315.1 / +4.6, +918.6 / +12.9, not timed, pass
+   ``train_update_lanes``, "77,946 / 9,136 / 0", 53.4%, +163.6 / +45.2, +966.6 / +33.9, not timed, pass
+   ``train_update_read``, "1,542 / 192 / 0", 0.6%, +252.5 / +46.3, +668.4 / +40.9, not timed, pass
+   ``train_update_write``, "3,064 / 177 / 0", 1.1%, +475.3 / +60.5, +763.3 / +35.4, not timed, pass
+   ``train_update_hazard``, "25,491 / 5,267 / 3", 53.7%, +387.6 / +45.9, +791.8 / +9.8, not timed, pass
+   ``train_update_rows``, "3,191 / 598 / 3", 53.4%, +761.4 / +25.4, +1081.4 / +25.7, not timed, pass
+   ``train_update_job``, "27,343 / 3,864 / 6", 11.0%, +173.2 / +25.4, +671.1 / +15.6, not timed, pass
+   ``train_core_merge``, "1,253 / 0 / 0", 0.4%, +604.1 / +152.4, +829.3 / +118.5, "none, no flops", pass
 
-The units' cells in the two tables add up to 685,514 against the 611,833 cells of the whole
-reduced inference build after synthesis, and to 1,291,484 against 1,184,284 for the reduced
+In the units laid out with the reset timed, the worst removal slack is +31.3 ps, at the register
+block's descriptor registers at WC, and the worst recovery slack is +383.6 ps, in the cache. In
+the reorder buffer the path from ``rst_ni`` to the row port's R ready (``r_ready``) is the worst
+BC setup path of the unit, at +658.6 ps. The register block's WC hold slack of +4.0 ps is on a
+path from the descriptor input (``desc_beat_i``) into its descriptor registers. Each of these
+units took under five minutes for ``make pnr-unit PNR_THREADS=3`` (synthesis, layout and
+proof), and no step of them used more than 2.5 GB.
+
+The units' cells in the two tables add up to 687,667 against the 611,833 cells of the whole
+reduced inference build after synthesis, and to 1,293,611 against 1,184,284 for the reduced
 training build. The build holds two unpack units, two reducers and
 two halves of the row path's lanes where the table lists one of each, and layout adds buffers
 and the clock tree. A unit alone also carries port buffers and timing repair that the build

@@ -168,7 +168,7 @@ times and backward rates in Verification.
 | Mutants of `dv/mutants/mutants.tsv` | no survivor, at most two waived | 51 killed, 2 proved equivalent, 1 waived, 0 survived, 0 with no verdict, of 54 rows | `make mutants` |
 | Run time of `.ci/run` on a fresh clone with an empty `HOME` | about 30 min, and within 70 min on 2 cores | 26 min 17 s on 2 cores with nothing else running (3,050 s of processor time), 7 min 27 s on 8 cores; 159 passed, 0 failed | `taskset -c 0,1 /usr/bin/time -v bash .ci/run` |
 | Synthesis at 575 MHz, the four shipped builds of default and reduced size | the stated clock met | missed: default inference by 71 ps and reduced inference by 47 ps (known issues); met: default training with 40 ps to spare, reduced training 5 ps | `make synth`, `make synth SYNTH_TOP=cur_build_<build>` |
-| Layout at 575 MHz unit by unit, both reduced builds, both corners, routed netlists equal to their RTL | every net routed, no router DRC violation, no negative slack, every proof complete | every unit of both builds routed with no violation and no negative slack, and every routed netlist proved equal to its RTL; `make pnr-report` passes on both builds | `make pnr`, `make pnr PNR_BUILD=train_reduced`, `make pnr-report` |
+| Layout at 575 MHz unit by unit, both reduced builds, both corners, routed netlists equal to their RTL | every net routed, no router DRC violation, no negative slack, every proof complete | every unit of both builds routed with no violation and no negative setup or hold slack, and every routed netlist proved equal to its RTL; recovery, removal and the paths from the synchronized reset to outputs timed at both corners and met in every unit but `idx`, `train_idx`, `train_out_axi` and the update unit's parts, whose layouts predate that and are not timed there, so `make pnr-report` fails on both builds | `make pnr`, `make pnr PNR_BUILD=train_reduced`, `make pnr-report` |
 | Gate-level run from X of the synthesized reduced builds | the tests pass, every control output known after reset | pass: `gls_forward` and `gls_cache` on the reduced inference build, `gls_train` on the reduced training build, no X on any control output after reset | `make signoff-gls` |
 | Equivalence of netlist and RTL | each netlist proved equal to its RTL | every routed unit netlist of both reduced builds proved, the whole builds not proved | `make pnr`, `make signoff` |
 
@@ -187,6 +187,7 @@ These tests are listed in `dv/tests/known_issues.txt`, so they run and report bu
 
 These checks fail or are missing:
 
+- The layouts of `idx`, `train_idx`, `train_out_axi` and the update unit's parts predate the timing of the synchronized reset, so their recovery, removal and reset-to-output paths are not timed and `make pnr-report` fails on both builds until they are laid out again from the RTL of this release.
 - The whole reduced builds have not been laid out, and unit figures predict no whole-build layout, because each unit alone is timed with port budgets on every port.
 - The synthesized whole builds have not been proved equal to the RTL, because the equivalence checker gave no answer on them.
 - The formal proofs are bounded at 9 to 20 cycles, because unbounded proofs of the merge unit and the hazard table did not converge within minutes.
@@ -204,7 +205,7 @@ These are limits of the design:
 - The default inference build misses the clock in synthesis by 71 ps (`make synth`), in the index unit's chunk fetch (`u_idx.u_chunks`, from `cand_group_q` into `cand_free_q`), and the reduced inference build by 47 ps (`make synth SYNTH_TOP=cur_build_reduced`), in an unpack unit's line buffer (`lines_q` into `buffer_q`). The offset check that missed by 52 ps in the release before now compares the offsets' high halves a stage early, and the post unit now registers its delay line's read data, whose path into the mean multipliers came next at 119 ps. Neither change touches the two paths that now come first, and further attempts were not made in this release. Every unit of both reduced builds meets the clock after layout.
 
 - The Adagrad control and the whole row path miss their unit estimates by 18 ps and 16 ps, in the FP adder and multiplier that every unit shares. Their layouts meet the clock, and faster FP units cost the default inference build 88 ps.
-- The layouts with the thinnest margins are the row path's control (WC hold +4.6 ps) and the training index unit (WC setup +13.7 ps, after its hold margin of 20 ps), because each unit is timed alone with port budgets on every port.
+- The layouts with the thinnest margins are the register block (WC hold +4.0 ps), the row path's control (WC hold +4.6 ps) and the training index unit (WC setup +13.7 ps, after its hold margin of 20 ps), because each unit is timed alone with port budgets on every port.
 - A build with a cache adds four cycles to the idle latency (32 against 28 cycles), even with the cache disabled, because every read and beat passes the cache's registers.
 - The cache's RREADY at a row port depends combinationally on RVALID and RID, through a 256-way select of flops. AXI allows it, and synthesis and the cache unit's layout met it within the port budgets, but it leaves a combinational path from the memory side's RID to its RREADY that the system around the block must time.
 - Updates of one row run one after another, each a full memory round trip (two with Adagrad), because the written row is read again from memory.
