@@ -30,7 +30,9 @@ SYNTH_SOURCES ?= syn/builds/$(SYNTH_TOP).sv
 SYNTH_F ?= $(if $(filter cur_build_train_%,$(SYNTH_TOP)),$(TRAIN_F),$(RTL_F))
 SYNTH_OUT ?= $(BUILD)/syn/$(SYNTH_TOP)
 SYNTH_RUN = mkdir -p $(SYNTH_OUT) && { $(SYNTH) tools/synth.tcl $(SYNTH_TOP) $(SYNTH_F) $(SYNTH_OUT) $(SYNTH_SOURCES) 2>&1; echo $$? > $(SYNTH_OUT)/status; } | tee $(SYNTH_OUT)/synth.log && \
-  $(SYNTH_SUMMARY_RUN) && test "$$(cat $(SYNTH_OUT)/status)" = 0 && grep -q 'FLOW-040.* is met ' $(SYNTH_OUT)/synth.log
+  $(SYNTH_SUMMARY_RUN) && test "$$(cat $(SYNTH_OUT)/status)" = 0 && \
+  if grep 'SDC-002' $(SYNTH_OUT)/synth.log; then echo "synth: $(SYNTH_TOP) did not run every constraint"; false; fi && \
+  grep -q 'FLOW-040.* is met ' $(SYNTH_OUT)/synth.log
 
 # Cells, registers and slack of the estimate, for the layout report; a miss is a negative slack
 SYNTH_SUMMARY_RUN = sed -n -E 's/.*FLOW-040\] ([0-9]+) cells, ([0-9]+) of them registers.* (is met with|missed by) ([0-9.]+) ps.*/cells \1\nregisters \2\n\3 \4/p' \
