@@ -13,8 +13,11 @@ PAGE = 4096
 # row or state read (AR) that a stopped backward job may still start
 STOP_CYCLES = 16
 
-# Cycles from the last write response of a failed pooled row to the last AW of a later pooled row
-WRITE_STOP_CYCLES = 32
+# Cycles from the last write response of a failed pooled row to the last AW of a later pooled row.
+# With a cache they count from the end of that burst's snoop, which the ports do not show and
+# which earlier bursts' snoops can delay, so builds with a cache are held to the looser figure.
+WRITE_STOP_CYCLES = 4
+WRITE_STOP_CYCLES_CACHE = 32
 
 BUILDS = ["train", "train_smallest"]
 COMBOS = [(opt, fmt) for opt in (bm.OPT_SGD, bm.OPT_ADAGRAD) for fmt in (bm.TABLE_FP32, bm.TABLE_BF16)]
@@ -42,10 +45,11 @@ class StopWatches:
             self.lines.append(f"P {self.backward} {lo:x} {hi:x}")
         self.backward += 1
 
-    def forward_job(self, label, job, fail_bag):
+    def forward_job(self, label, job, fail_bag, cache):
         """Pooled rows of later bags after the last write response of the failed bag."""
         size = job.dim * m.out_elem_bytes(job.out_fmt)
-        self.lines.append(f"F {label} {WRITE_STOP_CYCLES} {job.out_base:x} {job.out_stride:x} {size:x} "
+        limit = WRITE_STOP_CYCLES_CACHE if cache else WRITE_STOP_CYCLES
+        self.lines.append(f"F {label} {limit} {job.out_base:x} {job.out_stride:x} {size:x} "
                           f"{len(job.bags)} {fail_bag}")
 
     def dump(self, workdir):
@@ -215,7 +219,7 @@ def write_stop(s):
         s.cache_enable(k % 2 == 1)
         result = run_forward(s, job, m.ST_WRITE_ERROR)
         assert result.error_bag == fail
-        w.forward_job("write_stop_one", job, fail)
+        w.forward_job("write_stop_one", job, fail, s.cfg["cache_lines"] > 0)
 
     # Two-burst rows, one line on each page, the failed row's second response delayed
     s.write_timing(aw_gap=0, w_gap=0, b_min=30, b_max=30)
@@ -228,7 +232,7 @@ def write_stop(s):
         s.cache_enable(k % 4 >= 2)
         result = run_forward(s, job, m.ST_WRITE_ERROR)
         assert result.error_bag == fail
-        w.forward_job("write_stop_two", job, fail)
+        w.forward_job("write_stop_two", job, fail, s.cfg["cache_lines"] > 0)
     s.write_slow(1, 0, 0)
     s.check_stream_done()
     s.max_cycles = 600000
@@ -380,7 +384,7 @@ TESTS = [
     dict(name="train_zeroed_write_error", builds=BUILDS, seed=401, build=zeroed_write_error,
          doc="pooled-row write errors: bags emitted = f and zeroed only for a zeroed bag below f"),
     dict(name="train_write_stop", builds=BUILDS, seed=402, build=write_stop,
-         doc="pooled-row write error: later rows start at most WRITE_STOP_CYCLES after the failed row's last response"),
+         doc="pooled-row write error: later rows start at most 4 cycles after the failed row's last response (32 with a cache)"),
     dict(name="bwd_stop_row", builds=BUILDS, seed=403, build=bwd_stop_row,
          doc="row read error: the failed row never written, no row or state access past STOP_CYCLES"),
     dict(name="bwd_stop_state", builds=BUILDS, seed=404, build=bwd_stop_state,
