@@ -147,6 +147,18 @@ module cur_sls_train #(
       .snoop_o          (snoop)
   );
 
+  // Register read errors at row port 0, which carries every backward read
+  logic port_err_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      port_err_q <= 1'b0;
+    end else begin
+      port_err_q <= row_axi_rsp_i[0].r_valid && row_axi_req_o[0].r_ready &&
+          row_axi_rsp_i[0].r.resp[1];
+    end
+  end
+
   // Backward pass
   cur_update #(
       .Cfg(Cfg)
@@ -165,6 +177,7 @@ module cur_sls_train #(
       .beat_ready_o (upd_beat_ready),
       .beat_i       (upd_beat),
       .beat_data_i  (upd_beat_data),
+      .port_err_i   (port_err_q),
       .wcmd_valid_o (wcmd_valid),
       .wcmd_ready_i (wcmd_ready),
       .wcmd_o       (wcmd),

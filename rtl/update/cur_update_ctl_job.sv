@@ -69,6 +69,7 @@ module cur_update_ctl_job #(
     output logic                                                      row_drop_o,
     input  logic                                                      piece_i,
     input  logic                                                      rd_valid_i,
+    input  logic                                                      port_err_i,
     input  logic                                                      beat_valid_i,
     output logic                                                      beat_ready_o,
     // Only the slot, status, offset and window of a beat are read here
@@ -409,6 +410,21 @@ module cur_update_ctl_job #(
 
   assign beat_failed = beat_valid_i && (beat_i.status == StatusReadError);
 
+  // Halt on a read error at row port 0 while the job has reads out. The port carries only this
+  // job's reads then, and the flag arrives long before the reorder buffer delivers the beat.
+  logic running_q;
+  logic port_err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q  <= 1'b0;
+      port_err_q <= 1'b0;
+    end else begin
+      running_q  <= rd_valid_i || (running_q && !complete);
+      port_err_q <= port_err_i && running_q;
+    end
+  end
+
   // Register errors found after the front
   logic event_state_q;
   logic event_row_q;
@@ -555,7 +571,7 @@ module cur_update_ctl_job #(
         stop_bag_q    <= earliest_q.bag;
         stop_pos_q    <= earliest_q.pos;
       end
-      halt_q <= halt_q || beat_failed || ((event_valid & event_halt) != '0);
+      halt_q <= halt_q || beat_failed || port_err_q || ((event_valid & event_halt) != '0);
     end
   end
 
@@ -661,6 +677,13 @@ module cur_update_ctl_job #(
 
   a_halt_after_failed_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_failed |=> halt_q);
+
+  a_halt_after_port_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      port_err_i && running_q |=> port_err_q ##1 halt_q);
+
+  a_running_after_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |=> running_q);
 
   a_halt_loads :
   assert property (@(posedge clk_i) disable iff (!rst_ni) halt_q |-> !new_valid_i);

@@ -67,6 +67,7 @@ module cur_unit_train_update_job (
     output logic                                                             row_drop_o,
     input  logic                                                             piece_i,
     input  logic                                                             rd_valid_i,
+    input  logic                                                             port_err_i,
     input  logic                                                             beat_valid_i,
     output logic                                                             beat_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -162,6 +163,7 @@ module cur_unit_train_update_job (
       .row_drop_o         (row_drop_o),
       .piece_i            (piece_i),
       .rd_valid_i         (rd_valid_i),
+      .port_err_i         (port_err_i),
       .beat_valid_i       (beat_valid_i),
       .beat_ready_o       (beat_ready_o),
       .beat_i             (beat_i),

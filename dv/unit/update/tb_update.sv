@@ -67,6 +67,7 @@ module tb_update #(
       .beat_ready_o (beat_ready),
       .beat_i       (beat),
       .beat_data_i  (beat_data),
+      .port_err_i   (1'b0),
       .wcmd_valid_o (wcmd_valid),
       .wcmd_ready_i (wcmd_ready),
       .wcmd_o       (wcmd),
