@@ -1501,16 +1501,21 @@ the bag of p. After a read or write error it is not specified.
   dropped, and the rows and state words that the batch names are not
   specified. Rows that the batch does not name are unchanged. If several
   accesses fail, p is the earliest of them in batch order. A row read that was
-  issued before the stop may end without its write, and a row or state word
-  whose read failed is not written unless its write had started before the
-  failing beat arrived, which only a row of several beats can do. Row port 0
-  passes the responses of a backward job on in the order of its reads, and no
-  row or state write and no row or state read of the job starts later than 8
-  cycles after the failing response has been passed on, apart from the second
-  burst of a row whose first burst was already issued. With every earlier read
-  answered, that is 17 cycles after the failing response in a build with a
-  cache and 8 cycles in a build without. Gradient reads for bags whose updates
-  had entered the hazard table may still be issued after a stop (see Backward
+  issued before the stop may end without its write.
+
+  The block halts the job 3 cycles after the failing response at row port 0
+  (the R handshake with SLVERR or DECERR), without waiting for earlier reads to
+  be answered. A row or state word whose read failed is not written unless its
+  write command had gone to the write port before the halt, which only a row of
+  several beats can do, and such a row is written whole, including the bytes of
+  the failing beat. No row or state write of the job starts later than 8 cycles
+  after the failing response, and no row or state read later than 16 cycles
+  after it in a build with a cache and 8 cycles in a build without. Two kinds of
+  access are exempt: the second burst of a row whose first burst was already
+  issued, and an access that the block had presented to row port 0 or to the
+  write port before the halt and that waits there, for example for free space
+  in the port's reorder buffer. Gradient reads for bags whose updates had
+  entered the hazard table may still be issued after a stop (see Backward
   reads). A gradient read error belongs to the first position of its bag that
   updates.
 
