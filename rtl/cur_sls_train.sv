@@ -147,48 +147,38 @@ module cur_sls_train #(
       .snoop_o          (snoop)
   );
 
-  // Register read errors at row port 0, which carries every backward read
-  logic port_err_q;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      port_err_q <= 1'b0;
-    end else begin
-      port_err_q <= row_axi_rsp_i[0].r_valid && row_axi_req_o[0].r_ready &&
-          row_axi_rsp_i[0].r.resp[1];
-    end
-  end
-
   // Backward pass
   cur_update #(
       .Cfg(Cfg)
   ) u_update (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .job_table_i  (job_table),
-      .abort_i      (abort),
-      .bwd_valid_i  (bwd_valid),
-      .bwd_ready_o  (bwd_ready),
-      .bwd_i        (bwd),
-      .rd_valid_o   (upd_rd_valid),
-      .rd_ready_i   (upd_rd_ready),
-      .rd_o         (upd_rd),
-      .beat_valid_i (upd_beat_valid),
-      .beat_ready_o (upd_beat_ready),
-      .beat_i       (upd_beat),
-      .beat_data_i  (upd_beat_data),
-      .port_err_i   (port_err_q),
-      .wcmd_valid_o (wcmd_valid),
-      .wcmd_ready_i (wcmd_ready),
-      .wcmd_o       (wcmd),
-      .wdata_valid_o(wdata_valid),
-      .wdata_ready_i(wdata_ready),
-      .wdata_o      (wdata),
-      .wresp_valid_i(wresp_valid),
-      .wresp_i      (wresp),
-      .done_valid_o (upd_done_valid),
-      .done_ready_i (upd_done_ready),
-      .done_o       (upd_done)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .job_table_i   (job_table),
+      .abort_i       (abort),
+      .bwd_valid_i   (bwd_valid),
+      .bwd_ready_o   (bwd_ready),
+      .bwd_i         (bwd),
+      .rd_valid_o    (upd_rd_valid),
+      .rd_ready_i    (upd_rd_ready),
+      .rd_o          (upd_rd),
+      .beat_valid_i  (upd_beat_valid),
+      .beat_ready_o  (upd_beat_ready),
+      .beat_i        (upd_beat),
+      .beat_data_i   (upd_beat_data),
+      .port_r_valid_i(row_axi_rsp_i[0].r_valid),
+      .port_r_ready_i(row_axi_req_o[0].r_ready),
+      .port_r_error_i(row_axi_rsp_i[0].r.resp[1]),
+      .wcmd_valid_o  (wcmd_valid),
+      .wcmd_ready_i  (wcmd_ready),
+      .wcmd_o        (wcmd),
+      .wdata_valid_o (wdata_valid),
+      .wdata_ready_i (wdata_ready),
+      .wdata_o       (wdata),
+      .wresp_valid_i (wresp_valid),
+      .wresp_i       (wresp),
+      .done_valid_o  (upd_done_valid),
+      .done_ready_i  (upd_done_ready),
+      .done_o        (upd_done)
   );
 
 `ifndef SYNTHESIS

@@ -69,7 +69,9 @@ module cur_update_ctl_job #(
     output logic                                                      row_drop_o,
     input  logic                                                      piece_i,
     input  logic                                                      rd_valid_i,
-    input  logic                                                      port_err_i,
+    input  logic                                                      port_r_valid_i,
+    input  logic                                                      port_r_ready_i,
+    input  logic                                                      port_r_error_i,
     input  logic                                                      beat_valid_i,
     output logic                                                      beat_ready_o,
     // Only the slot, status, offset and window of a beat are read here
@@ -421,7 +423,7 @@ module cur_update_ctl_job #(
       port_err_q <= 1'b0;
     end else begin
       running_q  <= rd_valid_i || (running_q && !complete);
-      port_err_q <= port_err_i && running_q;
+      port_err_q <= port_r_valid_i && port_r_ready_i && port_r_error_i && running_q;
     end
   end
 
@@ -680,7 +682,7 @@ module cur_update_ctl_job #(
 
   a_halt_after_port_error :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      port_err_i && running_q |=> port_err_q ##1 halt_q);
+      port_r_valid_i && port_r_ready_i && port_r_error_i && running_q |=> port_err_q ##1 halt_q);
 
   a_running_after_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |=> running_q);
