@@ -68,8 +68,22 @@ module tb_stop_watch #(
     longint      later_aw[$];
   } fwd_watch_t;
 
+  // Row read that fails at a later line of its row: the failing line, the bytes that must never
+  // be strobed (that line and every element of the failed row with a byte in it) and the row
+  typedef struct {
+    string       label;
+    span_t       fail;
+    span_t       banned;
+    span_t       row;
+    longint      fail_at;
+    int unsigned early_bytes;
+    int unsigned late_bytes;
+    int unsigned banned_bytes;
+  } beat_watch_t;
+
   bwd_watch_t bwd[$];
   fwd_watch_t fwd[$];
+  beat_watch_t beats[$];
   longint     cycle = 0;
 
   // Reads of row port 0 in flight, and write bursts without their response, by ID
@@ -81,6 +95,12 @@ module tb_stop_watch #(
   bit          failed_poison = 1'b0;
   bit          failed_write = 1'b0;
   bit          failed_read = 1'b0;
+  bit          failed_beat = 1'b0;
+
+  // Write bursts in AW order, for the W beats that follow them, and the W beat log
+  addr_t       w_addr[$];
+  int unsigned w_beat = 0;
+  int          beat_log = 0;
 
   function automatic bit overlaps(span_t a, span_t b);
     return a.first <= b.last && b.first <= a.last;
@@ -159,11 +179,34 @@ module tb_stop_watch #(
               fail($sformatf("stop watch: pooled rows of watch %0d must start on lines", fwd.size()));
             fwd.push_back(w);
           end
+          "V": begin
+            beat_watch_t w;
+            if ($sscanf(line, "%s %s %h %h %h %h %h %h", kind, label, a[0], a[1], a[2], a[3], a[4],
+                        a[5]) != 8)
+              fail($sformatf("stop watch: bad line '%s'", line));
+            w.label = label;
+            w.fail = '{first: a[0], last: a[1]};
+            w.banned = '{first: a[2], last: a[3]};
+            w.row = '{first: a[4], last: a[5]};
+            w.fail_at = -1;
+            w.early_bytes = 0;
+            w.late_bytes = 0;
+            w.banned_bytes = 0;
+            beats.push_back(w);
+          end
           default: fail($sformatf("stop watch: unknown line '%s'", kind));
         endcase
       end
       $fclose(fd);
       $display("TB: stop watch: %0d backward and %0d forward jobs", bwd.size(), fwd.size());
+    end
+
+    // Open the W beat log
+    if (beats.size() != 0) begin
+      $display("TB: stop watch: %0d failed beats, W beats logged to %s/wbeats.txt", beats.size(), dir);
+      beat_log = $fopen({dir, "/wbeats.txt"}, "w");
+      if (beat_log == 0) fail("stop watch: cannot open the W beat log");
+      else $fdisplay(beat_log, "# cycle AWADDR beat address WSTRB strobed-bytes");
     end
   end
 
@@ -184,6 +227,53 @@ module tb_stop_watch #(
       bwd[n].fail_line = line;
       $display("TB: stop watch %0d (%s): error beat of line %h at cycle %0d", n, bwd[n].label, line,
                cycle);
+    end
+    foreach (beats[n]) begin
+      if (beats[n].fail_at >= 0 || !overlaps(beat, beats[n].fail)) continue;
+      beats[n].fail_at = cycle;
+      $display("TB: failed beat %0d (%s): error beat of line %h at cycle %0d, %0d bytes of the row strobed before it",
+               n, beats[n].label, line, cycle, beats[n].early_bytes);
+    end
+  endfunction
+
+  // Log one W beat and check its strobed bytes against the failed beats. A W beat never comes
+  // before its AW, so the oldest burst without its last beat owns it.
+  function automatic void write_beat(logic [BusBytes-1:0] strb, logic last);
+    addr_t beat_addr;
+    string runs;
+    if (w_addr.size() == 0) begin
+      fail($sformatf("stop watch: W beat at cycle %0d without an AW", cycle));
+      return;
+    end
+    beat_addr = w_addr[0] + addr_t'(w_beat * BusBytes);
+    runs = "";
+    for (int unsigned b = 0; b < BusBytes; b++) begin
+      addr_t addr;
+      if (!strb[b]) continue;
+      addr = beat_addr + addr_t'(b);
+      if (b == 0 || !strb[b-1]) runs = {runs, $sformatf(" %h", addr)};
+      if (b == BusBytes - 1 || !strb[b+1]) runs = {runs, $sformatf("-%h", addr)};
+      foreach (beats[n]) begin
+        if (addr >= beats[n].row.first && addr <= beats[n].row.last) begin
+          if (beats[n].fail_at < 0) beats[n].early_bytes++;
+          else beats[n].late_bytes++;
+        end
+        if (addr < beats[n].banned.first || addr > beats[n].banned.last) continue;
+        beats[n].banned_bytes++;
+        if (!failed_beat)
+          fail($sformatf(
+               "failed beat %0d (%s): W beat %0d of the burst at %h strobes byte %h at cycle %0d, computed from line %h whose read failed at cycle %0d",
+               n, beats[n].label, w_beat, w_addr[0], addr, cycle, beats[n].fail.first,
+               beats[n].fail_at));
+        failed_beat = 1'b1;
+      end
+    end
+    if (beat_log != 0)
+      $fdisplay(beat_log, "%0d %h %0d %h %h%s", cycle, w_addr[0], w_beat, beat_addr, strb, runs);
+    w_beat++;
+    if (last) begin
+      void'(w_addr.pop_front());
+      w_beat = 0;
     end
   endfunction
 
@@ -301,6 +391,8 @@ module tb_stop_watch #(
       read_addr.delete();
       read_beat.delete();
       burst_addr.delete();
+      w_addr.delete();
+      w_beat = 0;
     end else begin
       if (row_rsp_i.r_valid && row_req_i.r_ready) begin
         if (row_rsp_i.r.resp != 2'b00) error_beat(row_rsp_i.r.id);
@@ -322,13 +414,17 @@ module tb_stop_watch #(
       if (wr_req_i.aw_valid && wr_rsp_i.aw_ready) begin
         burst_addr[wr_req_i.aw.id] = wr_req_i.aw.addr;
         check_write(wr_req_i.aw.addr, wr_req_i.aw.len);
+        w_addr.push_back(wr_req_i.aw.addr);
       end
+      if (wr_req_i.w_valid && wr_rsp_i.w_ready) write_beat(wr_req_i.w.strb, wr_req_i.w.last);
     end
   end
 
   // Report each watch, and fail a watch whose failure never came
   final begin
     longint most[string];
+    int unsigned beat_early[string];
+    int unsigned beat_banned[string];
     foreach (bwd[n]) begin
       string key;
       if (bwd[n].fail_at < 0) begin
@@ -380,6 +476,28 @@ module tb_stop_watch #(
       if (!most.exists(key) || fwd[n].last_b - fwd[n].first_b > most[key])
         most[key] = fwd[n].last_b - fwd[n].first_b;
     end
+
+    // Report each failed beat, and fail one whose error beat never came
+    foreach (beats[n]) begin
+      if (beats[n].fail_at < 0) begin
+        fail($sformatf("failed beat %0d (%s): no error beat of line %h on row port 0", n,
+                       beats[n].label, beats[n].fail.first));
+        continue;
+      end
+      $display(
+          "TB: failed beat %0d (%s): line %h failed at cycle %0d, row bytes strobed %0d before and %0d after it, %0d of them in %h to %h",
+          n, beats[n].label, beats[n].fail.first, beats[n].fail_at, beats[n].early_bytes,
+          beats[n].late_bytes, beats[n].banned_bytes, beats[n].banned.first, beats[n].banned.last);
+      if (!beat_early.exists(beats[n].label) || beats[n].early_bytes < beat_early[beats[n].label])
+        beat_early[beats[n].label] = beats[n].early_bytes;
+      if (!beat_banned.exists(beats[n].label)) beat_banned[beats[n].label] = 0;
+      beat_banned[beats[n].label] += beats[n].banned_bytes;
+    end
+    foreach (beat_early[label]) begin
+      $display("METRIC %s_early_min %0d", label, beat_early[label]);
+      $display("METRIC %s_banned %0d", label, beat_banned[label]);
+    end
+    if (beat_log != 0) $fclose(beat_log);
 
     // Report a maximum below 0, or none, as 0
     foreach (most[key]) begin

@@ -52,6 +52,11 @@ class StopWatches:
         self.lines.append(f"F {label} {limit} {job.out_base:x} {job.out_stride:x} {size:x} "
                           f"{len(job.bags)} {fail_bag}")
 
+    def failed_beat(self, label, fail, banned, row):
+        """W beats that strobe a byte of banned, computed from the failed line fail of row."""
+        self.lines.append(f"V {label} {fail[0]:x} {fail[1]:x} {banned[0]:x} {banned[1]:x} "
+                          f"{row[0]:x} {row[1]:x}")
+
     def dump(self, workdir):
         with open(os.path.join(workdir, "stop.txt"), "w") as f:
             f.write("\n".join(self.lines) + "\n")
@@ -246,10 +251,12 @@ def stop_metrics(s, label):
                                                 op="report")
 
 
-def run_stopped(s, job, fail, poisoned, label, cache=False):
+def run_stopped(s, job, fail, poisoned, label, cache=False, watch=True):
     """Submit a backward job that fails on the read of [fail], and check its record and table.
 
-    Bags emitted is not specified after a read error, so the record's word at byte 4 is left free."""
+    Bags emitted is not specified after a read error, so the record's word at byte 4 is left free.
+    Without watch the testbench's backward stop watch is not set, as for rows that do not start on
+    lines."""
     r = s.rings[0]
     slot = r.tail
     s.slverr(*fail)
@@ -268,7 +275,8 @@ def run_stopped(s, job, fail, poisoned, label, cache=False):
     s.check_image()
     check_error_registers(s, 0, slot, result)
     s.slverr_clear()
-    watches(s).backward_job(label, job, fail, poisoned)
+    if watch:
+        watches(s).backward_job(label, job, fail, poisoned)
     return result
 
 
@@ -380,6 +388,75 @@ def bwd_stop_random(s):
     s.max_cycles = 1500000
 
 
+# Failed later line of a row of several beats
+
+def late_beat_case(s, opt, fmt, dim, offset, stride, line, twice=False, cache=False,
+                   pool=m.POOL_SUM):
+    """Row 9 starts offset bytes into a page, and its read fails at line `line` of its lines.
+
+    The failing line comes well after the row's first beats, by the beat gaps of its read when it
+    sits on the row's first page, or behind the whole first read when it sits on the second."""
+    rows, failed = 24, 9
+    elem = 2 if fmt == bm.TABLE_BF16 else 4
+    size = dim * elem
+    table = bs.Table(s, rows=rows, dim=dim, table_format=fmt, stride=stride, align=PAGE,
+                     skew=(offset - failed * stride) % PAGE)
+    bags = [[3, 17, 5], [11, failed, 20], [7, 1]]
+    if twice:
+        bags[2].append(failed)
+    job = bs.Job(s, bags, 0, table=table, optimizer=opt, pool=pool)
+    start = job.row_addr(failed)
+    assert start % PAGE == offset and size <= stride - 64
+
+    # Failing line, and the elements of the row with a byte in it
+    first = start & ~63
+    fail = (first + 64 * line, first + 64 * line + 63)
+    assert start < fail[0] and fail[1] < start + size - 1
+    low = start + (fail[0] - start) // elem * elem
+    high = start + (fail[1] - start) // elem * elem + elem - 1
+    banned = (min(low, fail[0]), max(high, fail[1]))
+    row = (start, start + size - 1)
+
+    # Hold back the read that holds the failing line until the earlier updates are done, so that
+    # the row's earlier lines reach the row path first
+    second = (start | (PAGE - 1)) + 1
+    assert second <= row[1], "the row must cross a page"
+    held = second if fail[0] >= second else first
+    s.slow(held, held, 1200)
+    label = "late_beat"
+    result = run_stopped(s, job, fail, [], label, cache, watch=False)
+    assert (result.error_bag, result.error_pos) == (1, 1), "model gives another position"
+    watches(s).failed_beat(label, fail, banned, row)
+    s.slow(1, 0, 0)
+    return result
+
+
+def bwd_stop_late_beat(s):
+    """Row read error on a later line of a row of several beats whose write may have started:
+    no strobed byte of the failing line or of an element computed from it."""
+    s.memory_timing(20, 80, ar_gap=0, r_gap=70, w_gap=0)
+    s.write_timing(aw_gap=0, w_gap=0, b_min=20, b_max=80)
+    s.check_ids()
+    s.setup_ring(0, desc_size=16, cpl_size=4)
+    s.metrics["late_beat_early_min"] = dict(label="fewest bytes of a failed row strobed before its error beat",
+                                            op="report", unit="bytes")
+    s.metrics["late_beat_banned"] = dict(label="strobed bytes computed from a failed beat", op="report",
+                                         unit="bytes")
+    sgd, adagrad = bm.OPT_SGD, bm.OPT_ADAGRAD
+    fp32, bf16 = bm.TABLE_FP32, bm.TABLE_BF16
+
+    # FP32 rows of 4 KB, 65 lines each, failing at line 40 on either page
+    late_beat_case(s, sgd, fp32, 1024, 0x2C4, 4096 + 3 * 64 + 36, 40)
+    late_beat_case(s, sgd, fp32, 1024, 0x9E7, 4096 + 5 * 64 + 13, 40, twice=True, cache=True)
+    late_beat_case(s, adagrad, fp32, 1024, 0x1A2, 4096 + 2 * 64 + 6, 40, cache=True)
+    late_beat_case(s, adagrad, fp32, 1024, 0xB3D, 4096 + 4 * 64 + 27, 40, pool=m.POOL_WEIGHTED)
+
+    # BF16 rows of 1,200 bytes at odd addresses, failing on the second page and on the first
+    late_beat_case(s, sgd, bf16, 600, 0xDB1, 1200 + 64 + 7, 14)
+    late_beat_case(s, adagrad, bf16, 600, 0xBF3, 1200 + 128 + 9, 12, twice=True, cache=True)
+    s.max_cycles = 600000
+
+
 TESTS = [
     dict(name="train_zeroed_write_error", builds=BUILDS, seed=401, build=zeroed_write_error,
          doc="pooled-row write errors: bags emitted = f and zeroed only for a zeroed bag below f"),
@@ -393,4 +470,6 @@ TESTS = [
          doc="gradient read error: rows first named by the failed bag never written, stop within STOP_CYCLES"),
     dict(name="bwd_stop_random", builds=BUILDS, seed=406, build=bwd_stop_random,
          doc="random backward jobs with a read error on a random updated row, stop within STOP_CYCLES"),
+    dict(name="bwd_stop_late_beat", builds=BUILDS, seed=407, build=bwd_stop_late_beat,
+         doc="row read error on a later line of a row of several beats: no byte computed from the failed beat is strobed"),
 ]
