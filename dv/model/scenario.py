@@ -357,19 +357,29 @@ class Scenario:
     def doorbell(self, ring):
         self.write(ring_reg(ring, DESC_TAIL), self.rings[ring].tail)
 
-    def expect_records(self, ring, count, free=True, limit=POLL_LIMIT, image=True):
+    def expect_records(self, ring, count, free=True, limit=POLL_LIMIT, image=True, mask=None):
         """Wait for count more records, compare them, then free them.
 
         Once no job is pending the memory is compared with the expected image, unless image is
-        False, which leaves the comparison to a later call."""
+        False, which leaves the comparison to a later call. A mask compares only its set bits of
+        every record, for fields that the specification leaves to a set of values."""
         r = self.rings[ring]
         target = (r.cpl_tail + count) % r.cpl_size
         self.poll(ring_reg(ring, CPL_TAIL), target, limit=limit)
         for _ in range(count):
             job, result, slot = r.pending.pop(0)
             rec = record_of(result, slot)
-            self.cmd("M", r.cpl_base + m.CPL_BYTES * r.cpl_tail, int.from_bytes(rec, "little"))
-            self.image.write(r.cpl_base + m.CPL_BYTES * r.cpl_tail, rec)
+            addr = r.cpl_base + m.CPL_BYTES * r.cpl_tail
+            if mask is None:
+                self.cmd("M", addr, int.from_bytes(rec, "little"))
+                self.image.write(addr, rec)
+            else:
+                self.cmd("MM", addr, int.from_bytes(rec, "little"), mask)
+                for k in range(m.CPL_BYTES):
+                    if (mask >> (8 * k)) & 0xFF == 0xFF:
+                        self.image.write(addr + k, rec[k:k + 1])
+                    else:
+                        self.image.free(addr + k, 1)
             r.cpl_tail = (r.cpl_tail + 1) % r.cpl_size
             r.done += 1
         if free:

@@ -720,6 +720,14 @@ module tb_top;
     if (got !== expected) fail($sformatf("memory %h: expected %h, found %h", addr, expected, got));
   endfunction
 
+  // Masked check, for fields that the specification leaves to a set of values
+  function automatic void mem_check_masked(addr_t addr, logic [127:0] expected, logic [127:0] mask);
+    logic [127:0] got;
+    for (int unsigned j = 0; j < 16; j++) got[8*j+:8] = read_byte(addr + j);
+    if ((got & mask) !== (expected & mask))
+      fail($sformatf("memory %h: expected %h under mask %h, found %h", addr, expected, mask, got));
+  endfunction
+
   // Record of a job that software aborted: its status and the bags the stream delivered
   function automatic void check_abort_record(addr_t addr, int unsigned ring, int unsigned job,
                                              int unsigned bag_count, logic [15:0] desc_index,
@@ -863,6 +871,11 @@ module tb_top;
         "M": begin
           void'($sscanf(line, "%s %h %h", cmd, a, wide));
           mem_check(a, wide);
+        end
+        "MM": begin
+          logic [127:0] mask;
+          void'($sscanf(line, "%s %h %h %h", cmd, a, wide, mask));
+          mem_check_masked(a, wide, mask);
         end
         "MEM": begin
           void'($sscanf(line, "%s %h %h %h %h %h", cmd, a, b, c, d, e));

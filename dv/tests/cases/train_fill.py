@@ -16,6 +16,11 @@ FILLED = ["issue_credits", "row_items", "row_contexts", "pending", "state_reads"
 # the rate chain, so neither can fill
 SHALLOW = ["line_requests", "rate_shadow"]
 
+# A failed state line holds the words of 16 rows, which are positions 16k to 16k + 15 of one bag
+# here. Updates parked behind a busy row are dropped at a stop without reading, so the record may
+# give any of those positions, and only the low four bits of the error position go unchecked.
+STATE_LINE_MASK = ~(0xF << 96) & ((1 << 128) - 1)
+
 
 def _case(s, count, dim, optimizer, pool, fail_state=False, slow_rows=0, slow_states=0):
     """A job of distinct rows whose row or state read halfway through answers SLVERR, so the stop
@@ -33,7 +38,7 @@ def _case(s, count, dim, optimizer, pool, fail_state=False, slow_rows=0, slow_st
     s.slverr(addr, addr)
     res = s.submit(0, [job])[0]
     assert res.status == m.ST_READ_ERROR
-    s.expect_records(0, 1)
+    s.expect_records(0, 1, mask=STATE_LINE_MASK if fail_state else None)
     s.slverr_clear()
     if slow_rows or slow_states:
         s.slow(0, 0, 0)
