@@ -857,9 +857,11 @@ package cur_pkg;
     logic [WrTagW-1:0]   tag;
   } wcmd_t;
 
+  // A poisoned beat holds bytes computed from a failed read and is sent without strobes
   typedef struct packed {
     logic [RowDataW-1:0] data;
     logic                last;
+    logic                poison;
   } wdata_t;
 
   // One response per command, after the responses of all its bursts

@@ -190,7 +190,8 @@ module cur_out_axi_row #(
       };
   assign data_in = '{
           data: extra_q ? b_rot_q : merged,
-          last: b_beat_q.last && (extra_q || !b_extra_q)
+          last: b_beat_q.last && (extra_q || !b_extra_q),
+          poison: 1'b0
       };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -265,7 +265,7 @@ module cur_out_axi_write #(
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // W channel: beats of the commands in order, strobes from the byte range
+  // W channel: beats of the commands in order, strobes from the byte range, none on a poisoned beat
   logic                   info_valid;
   logic                   info_pop;
   info_t                  info;
@@ -342,7 +342,7 @@ module cur_out_axi_write #(
   always_ff @(posedge clk_i) begin
     if (beat_take && !info.drop) begin
       w_data_q <= data.data;
-      w_strb_q <= low_strb & high_strb;
+      w_strb_q <= data.poison ? '0 : low_strb & high_strb;
     end
   end
 
@@ -632,7 +632,12 @@ module cur_out_axi_write #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_take |-> data.last == last_beat);
   a_strobe_set :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      beat_take && !info.drop |-> (low_strb & high_strb) != '0);
+      beat_take && !info.drop && !data.poison |-> (low_strb & high_strb) != '0);
+  a_poison_unstrobed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_take && !info.drop && data.poison |=> w_strb_q == '0);
+  a_fwd_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_data_valid_i |-> !fwd_data_i.poison);
   a_burst_len :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       aw_push |-> aw_in.len <= 8'd63 && aw_in.addr[11:6] + aw_in.len[5:0] >= aw_in.addr[11:6]);

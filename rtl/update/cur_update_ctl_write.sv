@@ -144,6 +144,7 @@ module cur_update_ctl_write (
       wdata_valid_o = state_data_valid;
       wdata_o.data  = RowDataW'(state_data[FpW+BeatBits-1:BeatBits]) << {state_data[BeatBits-1:0], 3'b000};
       wdata_o.last = 1'b1;
+      wdata_o.poison = 1'b0;
       order_pop = state_data_valid && wdata_ready_i;
     end else if (order_valid && !order_head.drop) begin
       wdata_valid_o    = row_data_valid_i;
@@ -169,6 +170,10 @@ module cur_update_ctl_write (
       wdata_valid_o && !wdata_ready_i |=> wdata_valid_o && $stable(
       wdata_o
   ));
+
+  a_state_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wdata_valid_o && order_head.state |-> !wdata_o.poison);
 
   // A command presented before a halt is still sent, and nothing new after it
   a_halt_writes :

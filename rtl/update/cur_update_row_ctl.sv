@@ -80,6 +80,7 @@ module cur_update_row_ctl #(
     logic                bf16;
     logic                high;
     logic                err;
+    logic                poison;
     logic [5:0]          offset;
     logic [WrBytesW-1:0] bytes;
     logic [HazW-1:0]     entry;
@@ -95,6 +96,7 @@ module cur_update_row_ctl #(
     logic                last;
     logic [HazW-1:0]     entry;
     logic                err;
+    logic                poison;
   } write_entry_t;
 
   // Queue the contexts for the G requests and for the row beats
@@ -259,6 +261,7 @@ module cur_update_row_ctl #(
   logic                row_bf16_q;
   logic                row_single_q;
   logic                row_err_q;
+  logic                row_straddle_q;
   logic [         5:0] row_offset_q;
   logic [WrBytesW-1:0] row_bytes_q;
   logic [    HazW-1:0] row_entry_q;
@@ -267,24 +270,26 @@ module cur_update_row_ctl #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      row_bf16_q   <= 1'b0;
-      row_single_q <= 1'b0;
-      row_err_q    <= 1'b0;
-      row_offset_q <= '0;
-      row_bytes_q  <= '0;
-      row_entry_q  <= '0;
-      row_scale_q  <= '0;
-      row_rate_q   <= '0;
+      row_bf16_q     <= 1'b0;
+      row_single_q   <= 1'b0;
+      row_err_q      <= 1'b0;
+      row_straddle_q <= 1'b0;
+      row_offset_q   <= '0;
+      row_bytes_q    <= '0;
+      row_entry_q    <= '0;
+      row_scale_q    <= '0;
+      row_rate_q     <= '0;
     end else if (head_pop) begin
       if (row_start) begin
-        row_bf16_q   <= rctx.bf16;
-        row_single_q <= rctx_vectors[0];
-        row_err_q    <= head_err;
-        row_offset_q <= head.offset;
-        row_bytes_q  <= rctx_bytes;
-        row_entry_q  <= rctx.entry;
-        row_scale_q  <= rctx.scale;
-        row_rate_q   <= rctx.rate;
+        row_bf16_q     <= rctx.bf16;
+        row_single_q   <= rctx_vectors[0];
+        row_err_q      <= head_err;
+        row_straddle_q <= rctx.bf16 ? head.offset[0] : (head.offset[1:0] != '0);
+        row_offset_q   <= head.offset;
+        row_bytes_q    <= rctx_bytes;
+        row_entry_q    <= rctx.entry;
+        row_scale_q    <= rctx.scale;
+        row_rate_q     <= rctx.rate;
       end else if (head_err) begin
         row_err_q <= 1'b1;
       end
@@ -329,12 +334,16 @@ module cur_update_row_ctl #(
 
   assign chunk_ready = !chunk_valid_q || chunk_done;
 
+  // Write beat k holds the bytes of read beat k, so its poison bit covers the row's read beats up
+  // to k. It also takes beat k + 1 when elements straddle beats, because the element across the
+  // boundary is then computed partly from that beat.
   always_comb begin
     chunk_meta        = '0;
     chunk_meta.first  = align_first;
     chunk_meta.last   = align_last;
     chunk_meta.bf16   = row_bf16_q;
     chunk_meta.err    = row_err_q || (head_pop && !head.row_first && head_err);
+    chunk_meta.poison = row_err_q || (row_straddle_q && head_pop && !head.row_first && head_err);
     chunk_meta.offset = row_offset_q;
     chunk_meta.bytes  = row_bytes_q;
     chunk_meta.entry  = row_entry_q;
@@ -562,10 +571,11 @@ module cur_update_row_ctl #(
     end
   end
 
-  assign write_in.data  = write_data;
-  assign write_in.last  = write_last;
+  assign write_in.data = write_data;
+  assign write_in.last = write_last;
   assign write_in.entry = flush_q ? flush_entry_q : out_meta.entry;
-  assign write_in.err   = flush_q ? flush_err_q : out_meta.err;
+  assign write_in.err = flush_q ? flush_err_q : out_meta.err;
+  assign write_in.poison = flush_q ? flush_err_q : out_meta.poison;
 
   // Write commands and data, with no data before its command
   logic                     cmd_fire;
@@ -608,11 +618,12 @@ module cur_update_row_ctl #(
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign cmd_fire      = wcmd_valid_o && wcmd_ready_i;
-  assign wdata_valid_o = write_head_valid && (cmds_open_q != '0);
-  assign wdata_fire    = wdata_valid_o && wdata_ready_i;
-  assign wdata_o.data  = write_head.data;
-  assign wdata_o.last  = write_head.last;
+  assign cmd_fire       = wcmd_valid_o && wcmd_ready_i;
+  assign wdata_valid_o  = write_head_valid && (cmds_open_q != '0);
+  assign wdata_fire     = wdata_valid_o && wdata_ready_i;
+  assign wdata_o.data   = write_head.data;
+  assign wdata_o.last   = write_head.last;
+  assign wdata_o.poison = write_head.poison;
 
   // Report a row once its command and last beat are taken
   logic   done_valid_q;
@@ -670,6 +681,64 @@ module cur_update_row_ctl #(
   a_low_half_paired :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid && out_meta.bf16 && out_meta.high |-> !out_meta.first);
+
+  // Track the first failing read beat of each row in flight
+  localparam int unsigned TrackW = 7;
+  localparam int unsigned TrackRows = 2 ** TrackW;
+  localparam int unsigned TrackBeatW = 7;
+
+  logic [    TrackW-1:0]                 track_in_q;
+  logic [    TrackW-1:0]                 track_out_q;
+  logic [    TrackW-1:0]                 track_row;
+  logic [ TrackRows-1:0]                 track_failed_q;
+  logic [ TrackRows-1:0]                 track_straddle_q;
+  logic [ TrackRows-1:0][TrackBeatW-1:0] track_beat_q;
+  logic [TrackBeatW-1:0]                 in_beat_q;
+  logic [TrackBeatW-1:0]                 in_beat;
+  logic [TrackBeatW-1:0]                 out_beat_q;
+  logic [  TrackBeatW:0]                 reach;
+  logic                                  expect_poison;
+
+  assign in_beat = head.row_first ? '0 : in_beat_q;
+  assign track_row = head.row_first ? track_in_q : track_in_q - 1'b1;
+  assign reach = {1'b0, out_beat_q} + (TrackBeatW + 1)'(track_straddle_q[track_out_q]);
+  assign expect_poison = track_failed_q[track_out_q] && (reach >= {1'b0, track_beat_q[track_out_q]});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_in_q       <= '0;
+      track_out_q      <= '0;
+      track_failed_q   <= '0;
+      track_straddle_q <= '0;
+      track_beat_q     <= '0;
+      in_beat_q        <= '0;
+      out_beat_q       <= '0;
+    end else begin
+      if (head_pop) begin
+        in_beat_q <= in_beat + 1'b1;
+        if (head.row_first) begin
+          track_in_q                  <= track_in_q + 1'b1;
+          track_failed_q[track_row]   <= head_err;
+          track_straddle_q[track_row] <= rctx.bf16 ? head.offset[0] : (head.offset[1:0] != '0);
+          track_beat_q[track_row]     <= '0;
+        end else if (head_err && !track_failed_q[track_row]) begin
+          track_failed_q[track_row] <= 1'b1;
+          track_beat_q[track_row]   <= in_beat;
+        end
+      end
+      if (wdata_fire) begin
+        out_beat_q <= write_head.last ? '0 : out_beat_q + 1'b1;
+        if (write_head.last) begin
+          track_out_q <= track_out_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // A write beat is poisoned exactly when it holds a byte computed from a failed read beat
+  a_poison_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wdata_valid_o |-> wdata_o.poison == expect_poison);
 
   a_flush_meta_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_q && pack_valid |-> !pack_ready);

@@ -70,10 +70,12 @@ module tb_out_axi;
   );
 
   // Expected and written memory bytes
-  byte unsigned expected[longint unsigned];
-  byte unsigned written[longint unsigned];
-  int errors = 0;
-  int write_errors = 0;
+  byte unsigned expected          [longint unsigned];
+  bit           poisoned_lines    [longint unsigned];
+  int           poisoned_seen = 0;
+  byte unsigned written           [longint unsigned];
+  int           errors = 0;
+  int           write_errors = 0;
 
   task automatic fail(string message);
     errors++;
@@ -183,7 +185,7 @@ module tb_out_axi;
   function automatic int bursts_of(int job, int bag);
     longint unsigned row;
     int bytes;
-    row = active[job].base + longint'(bag) * active[job].stride;
+    row   = active[job].base + longint'(bag) * active[job].stride;
     bytes = active[job].dim * ((active[job].fmt == OutFp32) ? 4 : 2);
     return ((row / 4096) == ((row + bytes - 1) / 4096)) ? 1 : 2;
   endfunction
@@ -197,8 +199,12 @@ module tb_out_axi;
       stop_latest_snoop = stop_at[job] - longint'(stop_b[job]);
     end
     if (longint'(at) > stop_at[job] + StopCycles)
-      fail($sformatf("job %0d: row of bag %0d starts %0d cycles after the failing response", job,
-                     bag, at - stop_b[job]));
+      fail($sformatf(
+           "job %0d: row of bag %0d starts %0d cycles after the failing response",
+           job,
+           bag,
+           at - stop_b[job]
+           ));
   endfunction
 
   // Snoop a burst one line a cycle, from 2 cycles after its B transfer or after the burst before
@@ -221,8 +227,9 @@ module tb_out_axi;
       end
       row_answers[key]++;
       if (wr_rsp.b.resp != AxiRespOkay) row_failed[key] = 1'b1;
-      if (row_answers[key] == bursts_of(job, burst_bag[wr_rsp.b.id]) && row_failed[key] &&
-          stop_at[job] < 0) begin
+      if (row_answers[key] == bursts_of(
+              job, burst_bag[wr_rsp.b.id]
+          ) && row_failed[key] && stop_at[job] < 0) begin
         stop_at[job] = longint'(done_at);
         stop_b[job]  = cycle;
       end
@@ -278,10 +285,10 @@ module tb_out_axi;
 
   // Acknowledge each snoop per cache after a random delay, or after one cycle a line as a cache
   // does in the rate phase
-  int  ack_max = 40;
-  bit  ack_per_line = 0;
-  int  ack_wait[Ports];
-  bit  acked[Ports];
+  int ack_max = 40;
+  bit ack_per_line = 0;
+  int ack_wait[Ports];
+  bit acked[Ports];
 
   always @(negedge clk) begin
     snoop_ready = '0;
@@ -379,12 +386,15 @@ module tb_out_axi;
           longint unsigned base;
           head = aw_queue[0];
           base = head.addr + 64 * w_beat;
-          if (wr_req.w.strb == '0) fail("W beat without strobes");
+          if (poisoned_lines.exists(base)) begin
+            if (wr_req.w.strb != '0) fail($sformatf("strobes on the poisoned beat at %h", base));
+            poisoned_seen++;
+          end else if (wr_req.w.strb == '0) fail("W beat without strobes");
           if (w_beat == 0 && head.job >= 0) begin
             longint unsigned first;
             first = base;
             while (!wr_req.w.strb[first-base]) first++;
-            burst_bag[head.id] = int'((first - active[head.job].base) / active[head.job].stride);
+            burst_bag[head.id]   = int'((first - active[head.job].base) / active[head.job].stride);
             burst_first[head.id] = (first - active[head.job].base) % active[head.job].stride == 0;
             if (burst_first[head.id]) check_start(head.job, burst_bag[head.id], aw_cycle[head.id]);
           end
@@ -472,6 +482,7 @@ module tb_out_axi;
     longint unsigned addr;
     int bytes;
     int beats;
+    int poison_from;
     addr = UpdBase + 64'(number) * 8192 + $urandom_range(4095);
     bytes = $urandom_range(4096, 1);
     beats = int'(((addr % 64) + bytes + 63) / 64);
@@ -480,16 +491,20 @@ module tb_out_axi;
     wcmd_valid = 1'b1;
     while (!wcmd_ready) @(negedge clk);
     @(negedge clk);
-    wcmd_valid = 1'b0;
+    wcmd_valid  = 1'b0;
+    // Poison every beat from a random one on in a quarter of the writes
+    poison_from = ($urandom_range(3) == 0) ? $urandom_range(beats - 1) : beats;
     for (int k = 0; k < beats; k++) begin
       longint unsigned line;
       logic [RowDataW-1:0] data;
       line = (addr & ~64'd63) + 64 * k;
       for (int w = 0; w < RowDataW / 32; w++) data[32*w+:32] = $urandom;
       for (int n = 0; n < 64; n++) begin
-        if (line + n >= addr && line + n < addr + bytes) expected[line+n] = data[8*n+:8];
+        if (k < poison_from && line + n >= addr && line + n < addr + bytes)
+          expected[line+n] = data[8*n+:8];
       end
-      wdata = '{data: data, last: k == beats - 1};
+      if (k >= poison_from) poisoned_lines[line] = 1'b1;
+      wdata = '{data: data, last: k == beats - 1, poison: k >= poison_from};
       wdata_valid = 1'b1;
       while (!wdata_ready) @(negedge clk);
       @(negedge clk);
@@ -541,12 +556,15 @@ module tb_out_axi;
           int emitted;
           emitted = (failed_min[plan.job] >= 0) ? failed_min[plan.job] : plan.bags;
           if (done.zeroed != zeroed_below(plan, emitted))
-            fail($sformatf("job %0d: zeroed %0d with %0d bags emitted", plan.job, done.zeroed,
-                           emitted));
+            fail($sformatf(
+                 "job %0d: zeroed %0d with %0d bags emitted", plan.job, done.zeroed, emitted));
         end
         if (bursts_open[plan.job] != 0 || aw_queue.size() != 0 && aw_queue[0].job == plan.job)
-          fail($sformatf("job %0d completed with %0d bursts open or not snooped", plan.job,
-                         bursts_open[plan.job]));
+          fail($sformatf(
+               "job %0d completed with %0d bursts open or not snooped",
+               plan.job,
+               bursts_open[plan.job]
+               ));
         job_busy[plan.job] = 1'b0;
         jobs_done++;
       end
@@ -554,8 +572,11 @@ module tb_out_axi;
     if (rst_n && wresp_valid) begin
       if (!tag_open[wresp.tag]) fail($sformatf("response of tag %0d not open", wresp.tag));
       if (upd_unsnooped[wresp.tag] != 0)
-        fail($sformatf("response of tag %0d before the snoop of %0d of its bursts", wresp.tag,
-                       upd_unsnooped[wresp.tag]));
+        fail($sformatf(
+             "response of tag %0d before the snoop of %0d of its bursts",
+             wresp.tag,
+             upd_unsnooped[wresp.tag]
+             ));
       if (wresp.err) fail("update write error");
       tag_open[wresp.tag] = 1'b0;
       upd_answered++;
@@ -579,6 +600,8 @@ module tb_out_axi;
     $display("%s: %0d bytes checked, %0d jobs, %0d with write errors, %0d update writes, %0d %s",
              phase, expected.num(), jobs_done, write_errors, upd_answered, snoops,
              Snoop ? "bursts snooped" : "bursts answered");
+    $display("%s: %0d poisoned W beats sent without strobes", phase, poisoned_seen);
+    if (upd_answered > 20 && poisoned_seen == 0) fail($sformatf("%s: no poisoned W beat", phase));
   endtask
 
   function automatic plan_t random_plan(int job, int number);
@@ -728,10 +751,10 @@ module tb_out_axi;
       plan.fail_second = -1;
       plan.zeroed      = '0;
       for (int bag = plan.fail_first; bag < plan.bags; bag++)
-        plan.zeroed[bag] = $urandom_range(2) == 0;
+      plan.zeroed[bag] = $urandom_range(2) == 0;
       case ((number / 2) % 3)
         0: plan.zeroed[plan.fail_first+$urandom_range(1)] = 1'b1;
-        1: plan.zeroed[$urandom_range(plan.fail_first - 1)] = 1'b1;
+        1: plan.zeroed[$urandom_range(plan.fail_first-1)] = 1'b1;
         default: plan.zeroed[plan.fail_first] = 1'b0;
       endcase
       set_job(plan);
@@ -745,7 +768,7 @@ module tb_out_axi;
     check_memory("stop");
     $display("stop: %0d rows started after a failing response, the latest %0d cycles after it%s",
              stop_rows, stop_latest, Snoop ? $sformatf(" (its snoop ended %0d cycles after it)",
-             stop_latest_snoop) : "");
+                                                       stop_latest_snoop) : "");
     $display("stop: a row started at most %0d cycles after the response%s took effect, limit %0d",
              stop_margin, Snoop ? " and its snoop" : "", StopCycles);
     if (stop_rows == 0) fail("no row started after a failing response");

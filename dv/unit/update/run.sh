@@ -47,6 +47,8 @@ run 7 -G Adagrad=1 -G Pool=2
 run 8 -G Bf16=1
 run 9 -G Bf16=1 -G Adagrad=1 -G Dim=40
 run 10 -G Perf=1 -G Latency=400
+run 11 -G Dim=40 -G Skew=1
+run 12 -G Bf16=1 -G Dim=200 -G Skew=3
 
 if [ "$failed" -eq 0 ]; then
   echo "PASS: update unit tests"

@@ -6,7 +6,8 @@ module tb_update #(
     parameter int unsigned Pool    = 0,
     parameter bit          Bf16    = 1'b0,
     parameter int unsigned Latency = 60,
-    parameter bit          Perf    = 1'b0
+    parameter bit          Perf    = 1'b0,
+    parameter int unsigned Skew    = 0
 );
 
   import cur_pkg::*;
@@ -14,7 +15,7 @@ module tb_update #(
 
   localparam cfg_t Cfg = CfgTraining;
   localparam int unsigned Rows = Perf ? 2048 : 48;
-  localparam logic [63:0] TableBase = 64'h0001_0000;
+  localparam logic [63:0] TableBase = 64'h0001_0000 + 64'(Skew);
   localparam logic [63:0] GradBase = 64'h0010_0020;
   localparam logic [63:0] StateBase = 64'h0020_0000;
   localparam int unsigned RowStride = 4 * Dim + 64;
@@ -53,34 +54,34 @@ module tb_update #(
   cur_update #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .job_table_i  (job_table),
-      .abort_i      (abort),
-      .bwd_valid_i  (bwd_valid),
-      .bwd_ready_o  (bwd_ready),
-      .bwd_i        (bwd),
-      .rd_valid_o   (rd_valid),
-      .rd_ready_i   (rd_ready),
-      .rd_o         (rd),
-      .beat_valid_i (beat_valid),
-      .beat_ready_o (beat_ready),
-      .beat_i       (beat),
-      .beat_data_i  (beat_data),
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .job_table_i   (job_table),
+      .abort_i       (abort),
+      .bwd_valid_i   (bwd_valid),
+      .bwd_ready_o   (bwd_ready),
+      .bwd_i         (bwd),
+      .rd_valid_o    (rd_valid),
+      .rd_ready_i    (rd_ready),
+      .rd_o          (rd),
+      .beat_valid_i  (beat_valid),
+      .beat_ready_o  (beat_ready),
+      .beat_i        (beat),
+      .beat_data_i   (beat_data),
       .port_r_valid_i(1'b0),
       .port_r_ready_i(1'b0),
       .port_r_error_i(1'b0),
-      .wcmd_valid_o (wcmd_valid),
-      .wcmd_ready_i (wcmd_ready),
-      .wcmd_o       (wcmd),
-      .wdata_valid_o(wdata_valid),
-      .wdata_ready_i(wdata_ready),
-      .wdata_o      (wdata),
-      .wresp_valid_i(wresp_valid),
-      .wresp_i      (wresp),
-      .done_valid_o (done_valid),
-      .done_ready_i (done_ready),
-      .done_o       (done)
+      .wcmd_valid_o  (wcmd_valid),
+      .wcmd_ready_i  (wcmd_ready),
+      .wcmd_o        (wcmd),
+      .wdata_valid_o (wdata_valid),
+      .wdata_ready_i (wdata_ready),
+      .wdata_o       (wdata),
+      .wresp_valid_i (wresp_valid),
+      .wresp_i       (wresp),
+      .done_valid_o  (done_valid),
+      .done_ready_i  (done_ready),
+      .done_o        (done)
   );
 
   // Memory of bytes and the reference image
@@ -226,6 +227,34 @@ module tb_update #(
   endfunction
 
 
+  // Expect the poison bit on a row's W beats from its first failing read beat on, and one beat
+  // earlier when an element straddles the line boundary. State words are never poisoned.
+  int poisoned_beats = 0;
+
+  function automatic void check_poison(wcmd_t c, longint line, logic poison);
+    longint first;
+    longint last;
+    longint reach;
+    bit     expected;
+    bit     straddle;
+    first = longint'(c.addr);
+    last = first + longint'(c.bytes) - 1;
+    straddle = (c.tag[WrTagW-1-:2] == WrTagRow) && (first % (Bf16 ? 2 : 4) != 0);
+    reach = straddle ? line + 64 : line;
+    expected = 1'b0;
+    if (c.tag[WrTagW-1-:2] == WrTagRow) begin
+      for (longint l = first & ~longint'(63); l <= reach && l <= last; l += 64) begin
+        if (faulty(l, l + 63, 1'b0)) expected = 1'b1;
+      end
+    end
+    if (poison !== expected) begin
+      $error("W beat at %h of the write at %h: poison %b, expected %b", line, first, poison,
+             expected);
+      errors++;
+    end
+    if (poison) poisoned_beats++;
+  endfunction
+
   always @(posedge clk) begin
     if (wcmd_valid && wcmd_ready) cmds.push_back(wcmd);
     if (wdata_valid && wdata_ready) begin
@@ -241,8 +270,9 @@ module tb_update #(
         first = longint'(c.addr);
         last = first + longint'(c.bytes) - 1;
         line = (first & ~longint'(63)) + 64 * data_index;
+        check_poison(c, line, wdata.poison);
         for (int b = 0; b < 64; b++) begin
-          if (line + b >= first && line + b <= last)
+          if (!wdata.poison && line + b >= first && line + b <= last)
             staged.push_back('{serial: write_serial, addr: line + b, value: wdata.data[8*b+:8]});
         end
         if (wdata.last) begin
@@ -270,7 +300,7 @@ module tb_update #(
   end
 
   // Check that no write command is raised after the first failing read beat of a job, and
-  // none for a row or state word whose read failed
+  // none for a row or state word whose first read beat failed
   bit     read_failed = 1'b0;
   longint failed_at = 0;
   bit     wcmd_held = 1'b0;
@@ -286,7 +316,7 @@ module tb_update #(
                cycle - failed_at);
         errors++;
       end
-      if (faulty(longint'(wcmd.addr), longint'(wcmd.addr) + longint'(wcmd.bytes) - 1, 1'b0)) begin
+      if (faulty(longint'(wcmd.addr), longint'(wcmd.addr) | longint'(63), 1'b0)) begin
         $error("write command at %h whose read failed", wcmd.addr);
         errors++;
       end
@@ -394,7 +424,7 @@ module tb_update #(
   } fault_t;
 
   fault_t faults[$];
-  longint forced_rows[int] = '{20: 11, 25: 13, 30: 17, 35: 19};
+  longint forced_rows[int] = '{20: 11, 25: 13, 30: 17, 35: 19, 40: 21};
 
   function automatic bit faulty(longint first, longint last, bit write);
     foreach (faults[k]) begin
@@ -719,6 +749,34 @@ module tb_update #(
     run_job("row_read_error", 30, 8, 0, -1, -1, -1, StatusReadError, 1'b0);
     check_first_index(11, 11);
     faults.delete();
+
+    // Fail a read beat in the middle of a row, whose write may already have started
+    begin
+      longint       fault;
+      int           row_bytes;
+      int           poisoned_before;
+      logic   [7:0] prior           [longint];
+      row_bytes = Bf16 ? 2 * Dim : 4 * Dim;
+      fault = longint'(TableBase) + 21 * RowStride + row_bytes / 2;
+      faults.push_back('{first: fault, last: fault, write: 1'b0});
+      poisoned_before = poisoned_beats;
+      prior = mem;
+      run_job("row_late_read_error", 30, 8, 0, -1, -1, -1, StatusReadError, 1'b0);
+      check_first_index(21, 21);
+      for (longint a = fault & ~longint'(63); a <= (fault | 63); a++) begin
+        if (mem.exists(a) != prior.exists(a) || (mem.exists(a) && mem[a] !== prior[a])) begin
+          $error("row_late_read_error: byte at %h of the failed beat was written", a);
+          errors++;
+        end
+      end
+      $display("[row_late_read_error] %0d poisoned W beats", poisoned_beats - poisoned_before);
+      if (row_bytes > 256 && poisoned_beats == poisoned_before) begin
+        $error("row_late_read_error: no W beat poisoned");
+        errors++;
+      end
+      faults.delete();
+    end
+
     faults.push_back('{first: longint'(TableBase) + 13 * RowStride,
                      last: longint'(TableBase) + 13 * RowStride, write: 1'b1});
     run_job("row_write_error", 30, 8, 0, -1, -1, -1, StatusWriteError, 1'b0);

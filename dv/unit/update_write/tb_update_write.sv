@@ -89,8 +89,9 @@ module tb_update_write;
 
   function automatic wdata_t state_beat(state_write_t write);
     wdata_t beat;
-    beat.data = RowDataW'(write.value) << (8 * write.addr[5:0]);
-    beat.last = 1'b1;
+    beat.data   = RowDataW'(write.value) << (8 * write.addr[5:0]);
+    beat.last   = 1'b1;
+    beat.poison = 1'b0;
     return beat;
   endfunction
 
@@ -210,7 +211,8 @@ module tb_update_write;
       for (int k = 0; k < beats; k++) begin
         wdata_t beat;
         for (int w = 0; w < RowDataW / 32; w++) beat.data[32*w+:32] = $urandom;
-        beat.last = k == beats - 1;
+        beat.last   = k == beats - 1;
+        beat.poison = $urandom_range(0, 3) == 0;
         row.beats.push_back(beat);
         row_beats.push_back(beat);
       end
