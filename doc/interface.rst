@@ -1503,21 +1503,24 @@ the bag of p. After a read or write error it is not specified.
   accesses fail, p is the earliest of them in batch order. A row read that was
   issued before the stop may end without its write.
 
-  The block halts the job 3 cycles after the failing response at row port 0
+  The block halts the job 2 cycles after the failing response at row port 0
   (the R handshake with SLVERR or DECERR), without waiting for earlier reads to
-  be answered. A row or state word whose read failed is not written unless its
-  write command had gone to the write port before the halt, which only a row of
-  several beats can do, and such a row is written whole, including the bytes of
-  the failing beat. No row or state write of the job starts later than 8 cycles
-  after the failing response, and no row or state read later than 16 cycles
-  after it in a build with a cache and 8 cycles in a build without. Two kinds of
-  access are exempt: the second burst of a row whose first burst was already
-  issued, and an access that the block had presented to row port 0 or to the
-  write port before the halt and that waits there, for example for free space
-  in the port's reorder buffer. Gradient reads for bags whose updates had
-  entered the hazard table may still be issued after a stop (see Backward
-  reads). A gradient read error belongs to the first position of its bag that
-  updates.
+  be answered. No row or state write command is raised after the halt. Only a
+  row of several beats can have its write command at the write port before the
+  halt, and such a row still sends its remaining beats. Every beat that holds
+  bytes of the failed read beat, and every later beat of that row, is sent with
+  WSTRB all zero, so no byte of a failed read, and no byte computed from one, is
+  ever written. When the row's elements straddle beat boundaries, the beat just
+  before the failed one is sent without strobes as well. No row or state write
+  of the job starts later than 8 cycles after the failing response, and no row
+  or state read later than 16 cycles after it in a build with a cache and 8
+  cycles in a build without. Two kinds of access are exempt: the second burst
+  of a row whose first burst was already issued, and an access that the block
+  had presented to row port 0 or to the write port before the halt and that
+  waits there, for example for free space in the port's reorder buffer.
+  Gradient reads for bags whose updates had entered the hazard table may still
+  be issued after a stop (see Backward reads). A gradient read error belongs to
+  the first position of its bag that updates.
 
 Ring errors
 -----------
