@@ -605,6 +605,30 @@ module cur_update #(
   a_failed_state_unwritten :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wcmd_valid_o && !wcmd_held_q && !wcmd_row |-> !state_failed_q[wcmd_entry]);
+
+  // Count state reads sent and not yet answered
+  localparam int unsigned ReadsW = 16;
+
+  logic [ReadsW-1:0] state_reads_q;
+  logic              state_read_sent;
+
+  assign state_read_sent = rd_valid_o && rd_ready_i && (rd_o.slot == UpdRdState);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_reads_q <= '0;
+    end else begin
+      state_reads_q <= state_reads_q + ReadsW'(state_read_sent) - ReadsW'(state_beat);
+    end
+  end
+
+  // A halt drops only reads not yet sent. Every sent state read reports its beat, and so its
+  // error, before the job completes, because the record takes the earliest failing position.
+  a_state_reads_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) finish |-> state_reads_q == '0);
+
+  a_state_beat_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_beat |-> state_reads_q != '0);
 `endif
 
 endmodule
