@@ -563,7 +563,8 @@ module cur_update #(
       bwd_i
   ));
 
-  // Mark the entries whose row or state read failed until they are released
+  // Mark the entries whose first row beat or state read failed until they are released. A row
+  // whose later beat fails may already have its command out, and sends the rest unstrobed.
   logic [Entries-1:0] row_failed_q;
   logic [Entries-1:0] state_failed_q;
   logic               wcmd_held_q;
@@ -587,7 +588,7 @@ module cur_update #(
         row_failed_q[release_entry]   <= 1'b0;
         state_failed_q[release_entry] <= 1'b0;
       end
-      if (beat_failed && (beat_i.slot == UpdRdRow)) begin
+      if (beat_failed && (beat_i.slot == UpdRdRow) && beat_i.row_first) begin
         row_failed_q[beat_entry] <= 1'b1;
       end
       if (beat_failed && (beat_i.slot == UpdRdState)) begin
@@ -597,7 +598,7 @@ module cur_update #(
     end
   end
 
-  // No write command is raised for a row or state word whose read failed
+  // No write command is raised for such a row or state word
   a_failed_row_unwritten :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wcmd_valid_o && !wcmd_held_q && wcmd_row |-> !row_failed_q[wcmd_entry]);
