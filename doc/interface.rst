@@ -297,9 +297,10 @@ of 64 and an AWLEN of at most 63, and it never crosses a 4 KB boundary. A write
 of a row that touches two 4 KB pages is two bursts, and once the first of them
 has been issued the second always follows, even after an error. WSTRB is set on
 exactly the bytes that the write carries, and every beat of a burst has at least
-one strobe set. W beats follow the order of the AW transfers, and the block
-never starts a burst's W beats before its AW transfer. Several bursts are
-outstanding at once. The block chooses the AWIDs, no two outstanding bursts
+one strobe set, except the beats of a backward row write that hold bytes of a
+failed read (see Backward errors), which have none. W beats follow the order of
+the AW transfers, and the block never starts a burst's W beats before its AW
+transfer. Several bursts are outstanding at once. The block chooses the AWIDs, no two outstanding bursts
 share one, and the memory may return B responses in any order. In a build
 without a cache BREADY is high in every cycle outside reset. In a build with a
 cache the caches snoop each burst when its B response arrives (see Coherence
@@ -1495,32 +1496,32 @@ the bag of p. After a read or write error it is not specified.
   own outcome.
 * A read error (0x05) on the index, weight, gradient, row or state read of p, or
   a write error (0x07) on its row or state write, stops the index stream. The
-  block issues nothing new, collects the responses of the reads and writes it
-  has issued and then completes. Updates of other positions that were already
-  issued may have been applied, updates that waited behind a busy row are
-  dropped, and the rows and state words that the batch names are not
-  specified. Rows that the batch does not name are unchanged. If several
-  accesses fail, p is the earliest of them in batch order. A row read that was
-  issued before the stop may end without its write.
+  block issues nothing new apart from the gradient reads below, collects the
+  responses of the reads and writes it has issued and then completes. Updates
+  of other positions that were already issued may have been applied, updates
+  that waited behind a busy row are dropped without their reads, and the rows
+  and state words that the batch names are not specified. Rows that the batch
+  does not name are unchanged. If several accesses fail, p is the earliest of
+  them in batch order. Because a dropped update makes no access, p can lie
+  after a position whose read would have failed. A row read that was issued
+  before the stop may end without its write.
 
-  The block halts the job 2 cycles after the failing response at row port 0
+  A read error halts the job 2 cycles after the failing response at row port 0
   (the R handshake with SLVERR or DECERR), without waiting for earlier reads to
-  be answered. No row or state write command is raised after the halt. Only a
-  row of several beats can have its write command at the write port before the
-  halt, and such a row still sends its remaining beats. Every beat that holds
-  bytes of the failed read beat, and every later beat of that row, is sent with
-  WSTRB all zero, so no byte of a failed read, and no byte computed from one, is
-  ever written. When the row's elements straddle beat boundaries, the beat just
-  before the failed one is sent without strobes as well. No row or state write
-  of the job starts later than 8 cycles after the failing response, and no row
-  or state read later than 16 cycles after it in a build with a cache and 8
-  cycles in a build without. Two kinds of access are exempt: the second burst
-  of a row whose first burst was already issued, and an access that the block
-  had presented to row port 0 or to the write port before the halt and that
-  waits there, for example for free space in the port's reorder buffer.
-  Gradient reads for bags whose updates had entered the hazard table may still
-  be issued after a stop (see Backward reads). A gradient read error belongs to
-  the first position of its bag that updates.
+  be answered. No row or state write is requested after the halt, and with
+  AWREADY high no row or state write of the job has its AW transfer later than
+  8 cycles after the failing response, apart from the second burst of a row
+  whose first burst was already issued. A row of several beats whose write had
+  started before the halt still sends its remaining beats. Every beat that
+  holds bytes of the failed read beat, and every later beat of that row, is
+  sent with WSTRB all zero, and where the row's elements straddle beat
+  boundaries so is the beat just before the failed one. No byte of a failed
+  read, and no byte computed from one, is therefore ever written. No row or
+  state read is requested after the halt, but a read that was requested before
+  it can wait for space in row port 0's reorder buffer and reach the port
+  later, with no fixed bound. Gradient reads for bags whose updates had entered
+  the hazard table may still be issued after a stop (see Backward reads). A
+  gradient read error belongs to the first position of its bag that updates.
 
 Ring errors
 -----------

@@ -104,7 +104,10 @@ module tb_axi_wr #(
                                             logic [BusBytes*8-1:0] data, logic [BusBytes-1:0] strb);
     logic [1:0] resp;
     resp = write_resp(line);
-    if (strb == '0) fail($sformatf("write port W: beat at %h has no strobe", line));
+    // Allow a beat without strobes only while reads can fail, because only a row write that
+    // holds bytes of a failed read sends such beats
+    if (strb == '0 && err_lo.size() == 0)
+      fail($sformatf("write port W: beat at %h has no strobe", line));
     if (resp != 2'b00) return resp;
     staged_beats[id]++;
     staged.push_back('{id: id, line: line, data: data, strb: strb});

@@ -30,6 +30,7 @@ module tb_stop_watch #(
   typedef struct {
     string       label;
     longint      limit;
+    longint      write_limit;
     span_t       fail;
     span_t       table_span;
     span_t       state_span;
@@ -136,8 +137,8 @@ module tb_stop_watch #(
         case (kind)
           "B": begin
             bwd_watch_t w;
-            if ($sscanf(line, "%s %s %d %h %h %h %h %h %h %h %h %h", kind, label, limit, a[0], a[1],
-                        a[2], a[3], a[4], a[5], a[6], a[7], w.size) != 12)
+            if ($sscanf(line, "%s %s %d %d %h %h %h %h %h %h %h %h %h", kind, label, limit,
+                        w.write_limit, a[0], a[1], a[2], a[3], a[4], a[5], a[6], a[7], w.size) != 13)
               fail($sformatf("stop watch: bad line '%s'", line));
             w.label = label;
             w.limit = limit;
@@ -355,14 +356,14 @@ module tb_stop_watch #(
         bwd[n].state_writes++;
         if (gap > bwd[n].state_write_max) bwd[n].state_write_max = gap;
       end
-      if (gap <= bwd[n].limit) continue;
+      if (gap <= bwd[n].write_limit) continue;
       bwd[n].late++;
       $display("TB: stop watch %0d: %s write at %h, %0d cycles after the error beat", n,
                in_table ? "row" : "state", addr, gap);
       if (!failed_write)
         fail($sformatf(
              "stop watch %0d: %s write burst at %h at cycle %0d, %0d cycles after the error beat at cycle %0d, limit %0d",
-             n, in_table ? "row" : "state", addr, cycle, gap, bwd[n].fail_at, bwd[n].limit));
+             n, in_table ? "row" : "state", addr, cycle, gap, bwd[n].fail_at, bwd[n].write_limit));
       failed_write = 1'b1;
     end
     foreach (fwd[n]) begin

@@ -9,9 +9,10 @@ from scenario import CPL_TAIL, ERR_BAG, ERR_POS, ERR_STATUS, IRQ_STATUS, STATUS,
 
 PAGE = 4096
 
-# Cycles from the failing R beat at row port 0 to the last row or state write (AW) and the last
-# row or state read (AR) that a stopped backward job may still start
+# Cycles from the failing R beat at row port 0 to the last row or state read (AR) that a stopped
+# backward job may still start, and to its last row or state write (AW) with AWREADY high
 STOP_CYCLES = 16
+BACKWARD_WRITE_STOP_CYCLES = 8
 
 # Cycles from the last write response of a failed pooled row to the last AW of a later pooled row.
 # With a cache they count from the end of that burst's snoop, which the ports do not show and
@@ -39,7 +40,8 @@ class StopWatches:
             state = (job.state_base, job.state_base + 4 * job.rows - 1)
         else:
             state = NO_SPAN
-        self.lines.append(f"B {label} {STOP_CYCLES} {fail[0]:x} {fail[1]:x} {first:x} {last:x} "
+        self.lines.append(f"B {label} {STOP_CYCLES} {BACKWARD_WRITE_STOP_CYCLES} {fail[0]:x} {fail[1]:x} "
+                          f"{first:x} {last:x} "
                           f"{state[0]:x} {state[1]:x} {job.table_base:x} {job.stride:x} {job.row_size():x}")
         for lo, hi in poisoned:
             self.lines.append(f"P {self.backward} {lo:x} {hi:x}")
