@@ -66,6 +66,13 @@ ifneq ($(filter $(DESIGN_NAME),$(PNR_MACRO_UNITS)),)
 export HOLD_SLACK_MARGIN = 20
 endif
 
+# Keep 40 ps of setup slack through the hold repair of the row path control. Its hold buffers on
+# the lane inputs, which share a path with the output queue's data, left WC setup at -17 ps after
+# routing with no margin.
+ifeq ($(DESIGN_NAME),cur_unit_train_update_row_ctl)
+export SETUP_SLACK_MARGIN = 40
+endif
+
 # Time data pins only until placement buffers the resets in its repair, and the reset
 # pins too from that stage on
 export PRE_FLOORPLAN_TCL                = $(PNR_HOME)/syn/pnr/data_pins.tcl
