@@ -710,6 +710,11 @@ module cur_idx_offs #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       step && !discard |-> consume_job_valid && (burst.job == consume_job) && !burst_killed);
 
+  // Retire a job in the cycle of its end, abort or error token
+  a_last_token_pops :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      token_valid && (token.kind != TokElem) |-> consume_job_pop);
+
   // Issue only for a held job, and start a slot only once it is drained
   logic issue_owned;
   logic start_idle;
