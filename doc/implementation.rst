@@ -124,7 +124,7 @@ this release.
 .. csv-table::
    :header: Cache, Cells, Registers, "Clock of 1,739 ps", Command
 
-   "Reduced build, 256 lines", "126,494", "38,025", met with 7 ps to spare, ``make pnr-synth PNR_UNIT=cache``
+   "Reduced build, 256 lines", "126,311", "38,025", met with 17 ps to spare, ``make pnr-synth PNR_UNIT=cache``
    "Default build, 1,024 lines", "75,761", "14,644", met with 37 ps to spare, ``make pnr-synth PNR_UNIT=cache_default``
 
 Layout
@@ -259,6 +259,9 @@ pin edge and no area. Every unit is laid out with these settings of ``syn/pnr/co
    * - ``HOLD_SLACK_MARGIN``
      - 20 ps for both index units
      - detailed routing takes up to 6 ps of the hold margin that repair leaves at a register file's data pin
+   * - ``SETUP_SLACK_MARGIN``
+     - 40 ps for the update unit's row path control
+     - without it, the hold buffers that repair put on the lane inputs, which share a path with the output queue's data, left WC setup at -17.2 ps after routing
 
 The units on the 170 um die are ``glue``, ``regs``, ``split``, ``gather``, ``reduce``, ``post``,
 ``out_stream``, ``train_regs``, ``train_out_axi``, ``train_core_merge`` and the update unit's
@@ -282,12 +285,8 @@ each corner, in ps, and utilization is the share of the core that cells and macr
 worst recovery and removal paths of each corner, and the paths from ``rst_ni`` to outputs, are
 written to ``6_reset_checks.rpt`` among the unit's reports.
 
-The units ``idx``, ``train_idx``, ``train_out_axi`` and the parts of the update unit keep the
-figures of layouts in which ``rst_ni`` was a false path, so their recovery, removal and
-reset-to-output paths have not been timed. Their summaries hold no recovery or removal figures,
-and ``make pnr-report`` fails on both builds until they are laid out again. Every other unit was
-laid out again with the reset timed. It has every net routed, no router DRC violation and no
-negative slack, and its routed netlist is proved equal to its RTL.
+Every unit of both builds was laid out again with the reset timed. It has every net routed, no
+router DRC violation and no negative slack, and its routed netlist is proved equal to its RTL.
 
 The reduced inference build (``make pnr-report``):
 
@@ -296,7 +295,7 @@ The reduced inference build (``make pnr-report``):
 
    ``glue``, "11 / 2 / 0", 0.0%, +1022.8 / +68.1, +1022.8 / +31.5, "none, only the synchronizer's clears", pass
    ``regs``, "27,001 / 4,485 / 0", 12.3%, +407.1 / +4.0, +744.2 / +21.1, "+1042.2 / +31.3, +1251.5 / +32.4", pass
-   ``idx``, "160,497 / 30,856 / 97", 21.5%, +72.7 / +72.3, +678.4 / +16.8, not timed, pass
+``idx``, "182,432 / 30,772 / 97", 22.3%, +30.6 / +69.0, +603.3 / +16.9, "+240.2 / +208.2, +860.8 / +114.5", pass
    ``split``, "12,551 / 2,059 / 2", 8.1%, +162.5 / +33.4, +713.2 / +24.6, "+964.3 / +101.7, +1189.8 / +90.1", pass
    ``gather``, "25,701 / 5,377 / 0", 13.1%, +184.7 / +58.1, +871.6 / +30.9, "+1239.5 / +67.9, +1334.9 / +52.7", pass
    ``rob``, "56,842 / 11,373 / 8", 53.4%, +151.8 / +71.3, +658.6 / +15.7, "+668.7 / +204.4, +1048.8 / +123.5", pass
@@ -315,31 +314,30 @@ The reduced training build (``make pnr-report PNR_BUILD=train_reduced``) also ho
    :header: Unit, Cells / flops / macros, Utilization, WC setup / hold (ps), BC setup / hold (ps), "Recovery / removal, WC and BC (ps)", Equivalence
 
    ``train_regs``, "32,176 / 5,775 / 0", 15.0%, +284.4 / +73.3, +709.9 / +37.4, "+929.2 / +77.4, +1193.6 / +53.5", pass
-   ``train_idx``, "200,359 / 38,942 / 101", 21.7%, +13.7 / +69.3, +634.4 / +15.8, not timed, pass
-   ``train_out_axi``, "58,895 / 10,196 / 3", 30.8%, +282.3 / +53.5, +881.3 / +21.4, not timed, pass
-   ``train_update_front``, "53,345 / 11,755 / 12", 40.3%, +203.2 / +39.3, +715.6 / +10.9, not timed, pass
-   ``train_update_adagrad``, "133,738 / 28,704 / 12", 58.3%, +82.0 / +24.5, +634.9 / +12.6, not timed, pass
-   ``train_update_grad``, "38,782 / 7,879 / 16", 35.4%, +265.6 / +40.3, +883.0 / +8.5, not timed, pass
-   ``train_update_sum``, "64,802 / 9,830 / 48", 54.1%, +206.9 / +44.4, +907.8 / +21.0, not timed, pass
-   ``train_update_row_ctl``, "77,246 / 12,828 / 3", 39.0%, +315.1 / +4.6, +918.6 / +12.9, not timed, pass
-   ``train_update_lanes``, "77,946 / 9,136 / 0", 53.4%, +163.6 / +45.2, +966.6 / +33.9, not timed, pass
-   ``train_update_read``, "1,542 / 192 / 0", 0.6%, +252.5 / +46.3, +668.4 / +40.9, not timed, pass
-   ``train_update_write``, "3,064 / 177 / 0", 1.1%, +475.3 / +60.5, +763.3 / +35.4, not timed, pass
-   ``train_update_hazard``, "25,491 / 5,267 / 3", 53.7%, +387.6 / +45.9, +791.8 / +9.8, not timed, pass
-   ``train_update_rows``, "3,191 / 598 / 3", 53.4%, +761.4 / +25.4, +1081.4 / +25.7, not timed, pass
-   ``train_update_job``, "27,343 / 3,864 / 6", 11.0%, +173.2 / +25.4, +671.1 / +15.6, not timed, pass
+   ``train_idx``, "202,228 / 38,863 / 101", 21.6%, +7.2 / +64.4, +594.0 / +16.9, "+588.9 / +193.5, +1046.4 / +89.9", pass
+   ``train_out_axi``, "57,060 / 10,334 / 3", 30.4%, +239.7 / +58.8, +705.6 / +16.5, "+939.1 / +175.1, +1188.9 / +111.0", pass
+   ``train_update_front``, "53,504 / 11,755 / 12", 40.3%, +191.4 / +44.4, +708.5 / +11.7, "+682.6 / +67.2, +1078.7 / +57.0", pass
+   ``train_update_adagrad``, "133,610 / 28,704 / 12", 58.2%, +51.3 / +31.0, +648.6 / +18.0, "+866.0 / +187.0, +1164.6 / +103.0", pass
+   ``train_update_grad``, "38,952 / 7,879 / 16", 35.5%, +285.5 / +46.9, +878.0 / +4.6, "+982.5 / +92.2, +1206.2 / +68.1", pass
+   ``train_update_sum``, "66,465 / 9,830 / 48", 54.7%, +171.4 / +50.0, +867.2 / +22.1, "+923.8 / +153.5, +1188.6 / +87.2", pass
+   ``train_update_row_ctl``, "77,498 / 12,845 / 3", 39.3%, +61.8 / +23.1, +791.6 / +19.6, "+778.7 / +79.1, +1102.0 / +67.3", pass
+   ``train_update_lanes``, "77,946 / 9,136 / 0", 53.4%, +163.6 / +45.2, +966.6 / +33.9, "none, no set or clear pins", pass
+   ``train_update_read``, "1,544 / 192 / 0", 0.6%, +251.5 / +46.7, +668.2 / +40.9, "+1373.8 / +55.4, +1388.2 / +66.5", pass
+   ``train_update_write``, "3,141 / 177 / 0", 1.1%, +470.6 / +53.6, +796.1 / +34.7, "+1383.9 / +53.6, +1393.2 / +65.5", pass
+   ``train_update_hazard``, "25,842 / 5,267 / 3", 53.9%, +342.9 / +45.9, +793.1 / +10.8, "+880.5 / +63.4, +1160.3 / +55.5", pass
+   ``train_update_rows``, "3,164 / 598 / 3", 53.3%, +756.0 / +20.9, +1075.9 / +21.5, "+1267.6 / +146.8, +1342.3 / +105.5", pass
+   ``train_update_job``, "25,505 / 3,866 / 6", 10.6%, +170.7 / +16.2, +655.5 / +15.6, "+1063.0 / +111.3, +1246.1 / +86.8", pass
    ``train_core_merge``, "1,253 / 0 / 0", 0.4%, +604.1 / +152.4, +829.3 / +118.5, "none, no flops", pass
 
-In the units laid out with the reset timed, the worst removal slack is +31.3 ps, at the register
-block's descriptor registers at WC, and the worst recovery slack is +383.6 ps, in the cache. In
-the reorder buffer the path from ``rst_ni`` to the row port's R ready (``r_ready``) is the worst
-BC setup path of the unit, at +658.6 ps. The register block's WC hold slack of +4.0 ps is on a
-path from the descriptor input (``desc_beat_i``) into its descriptor registers. Each of these
-units took under five minutes for ``make pnr-unit PNR_THREADS=3`` (synthesis, layout and
-proof), and no step of them used more than 2.5 GB.
+The worst removal slack is +31.3 ps, at the register block's descriptor registers at WC, and the
+worst recovery slack is +240.2 ps, in the index unit. In the reorder buffer the path from
+``rst_ni`` to the row port's R ready (``r_ready``) is the worst BC setup path of the unit, at
++658.6 ps. The register block's WC hold slack of +4.0 ps is on a path from the descriptor input
+(``desc_beat_i``) into its descriptor registers. Every unit took under seven minutes for ``make
+pnr-unit PNR_THREADS=3`` (synthesis, layout and proof), and no step used more than 3.2 GB.
 
-The units' cells in the two tables add up to 687,667 against the 611,833 cells of the whole
-reduced inference build after synthesis, and to 1,293,611 against 1,184,284 for the reduced
+The units' cells in the two tables add up to 709,602 against the 606,276 cells of the whole
+reduced inference build after synthesis, and to 1,294,326 against 1,184,537 for the reduced
 training build. The build holds two unpack units, two reducers and
 two halves of the row path's lanes where the table lists one of each, and layout adds buffers
 and the clock tree. A unit alone also carries port buffers and timing repair that the build
@@ -354,12 +352,14 @@ pair a value with an X that it must treat as free, so the proof ran out of its b
 capture itself has no reset, because a read whose setup phase falls in reset must return the
 registers' reset values. Both proofs now take under 30 s.
 
-Synthesis for layout estimates that two of the units above miss the clock under its derate, and
-their layouts meet it: the Adagrad control by 18 ps, inside the FP adder of its state update,
-and the unpack unit by 1 ps, from a lane's operand register into its dequantizing multiplier. The whole row
-path, whose control and lanes are laid out apart, was estimated at 16 ps short by ``make
-pnr-synth PNR_BUILD=train_reduced PNR_UNIT=train_update_row`` before the FP8 formats, and that
-run was not repeated, because its RTL has not changed since.
+Synthesis for layout estimates that three of the units above miss the clock under its derate,
+and their layouts meet it: the Adagrad control by 18 ps, inside the FP adder of its state update,
+the update unit's job control by 4 ps, in the add of the table base to the high half of the
+row address, and
+the unpack unit by 1 ps, from a lane's operand register into its dequantizing multiplier. The
+whole row path, whose control and lanes are laid out apart, was last estimated at 16 ps short by
+``make pnr-synth PNR_BUILD=train_reduced PNR_UNIT=train_update_row`` before the FP8 formats, and
+that run was not repeated after the row path control changed in this release.
 
 The write port's wrapper brings out the port's snoop handshake. With the snoop acknowledge left
 open, synthesis removes the payload register file, and the equivalence check then finds the

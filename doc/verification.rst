@@ -98,10 +98,14 @@ on the reduced training build alone.
    * - Ranges (``ranges.py``)
      - Address products past 16 bits, weights that answer 700 cycles after their indices, a
        sticky halt, and C = 32 to 2,048 with bags of C - 1, C and C + 1.
-   * - Rings, errors and reset (``control.py``, ``errors.py``)
+   * - Rings, errors and reset (``control.py``, ``errors.py``, ``late_reads.py``)
      - Registers and interrupts, descriptor, offset, index, weight, row and completion errors,
        both bounds policies with 64-bit indices, software abort, a full completion queue, and
-       reset at chosen points and from a random state of every flop (``random_init``).
+       reset at chosen points and from a random state of every flop (``random_init``). The
+       ``late_*`` tests end a job by an abort or an error while its offsets, index or weight
+       reads are 600 cycles late, with 14 to 17 jobs on another ring behind it, and check that
+       the record follows the job's last index-port read and that no read of the job follows
+       the record.
    * - Ordering model cases (``models.py``)
      - The counterexamples of the ordering models, repeated at the top level (see the interface
        specification, Ordering inside the block).
@@ -113,12 +117,18 @@ on the reduced training build alone.
    * - Training forward (``train_*``, ``abort_points``)
      - Pooled rows written to memory in every format, under slow and failing write responses,
        at high and odd addresses, with aborts at a dozen points, and reset between AW and the
-       last W beat.
+       last W beat. ``train_zeroed_write_error`` checks the record's zeroed bit after a write
+       error with zeroed bags before, in and after the failed one, and ``train_write_stop`` the
+       cycles from the failed row's last write response to the last later row.
    * - Backward (``bwd_*``, ``same_row_release``)
      - Update order per row, hazard entries shared and full, the parked store, mean counts,
        both bounds policies, read and write errors, software abort, reset, forward jobs between
        backward jobs, and an index looked up in its entry's release cycle. ``bwd_queue_fill``
-       fills the update queues to their depth.
+       fills the update queues to their depth. The ``bwd_stop_*`` tests fail a row, state or
+       gradient read and check from the ports that the failed row is not written, that no byte
+       of a failed read beat is strobed (``bwd_stop_late_beat``, a later line of a 4 KB row),
+       and how many cycles after the failing response row and state writes and reads still
+       start.
    * - Hot-row cache (``cache_*``)
      - The same jobs with the cache absent, disabled, cold, warm and pinned, the counter
        identity, pin windows, no-allocate and invalidate-before-start jobs, commands and window
