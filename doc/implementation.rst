@@ -28,43 +28,39 @@ inner stages of synthesis, which the equivalence check takes as hints (see Netli
      - Latest path
      - Command
    * - Default inference
-     - 2,576,263
-     - 449,506
-     - missed by 71 ps
-     - the index unit's chunk fetch (``u_idx.u_chunks.cand_group_q`` into ``cand_free_q``)
+     - 2,532,896
+     - 444,400
+     - met with 7 ps to spare
+     - a reducer's free slots into the splitter's work counts (``g_reducer[5].u_reduce.slot_free_o`` into ``u_split.u_grant.work_q``)
      - ``make synth``
    * - Default training
-     - 3,134,045
-     - 562,582
-     - met with 40 ps to spare
-     - the reset synchronizer into the APB response (``u_rst_sync.sync_q`` to ``apb_rsp_o``)
+     - 3,152,041
+     - 562,679
+     - met with 12 ps to spare
+     - the index unit's chunk fetch (``u_idx.u_chunks.cand_group_q`` into ``cand_count_q``)
      - ``make synth SYNTH_TOP=cur_build_train_default``
    * - Reduced inference
-     - 611,833
-     - 130,287
-     - missed by 47 ps
-     - an unpack unit's line buffer (``u_unpack.lines_q`` into ``buffer_q``)
+     - 606,276
+     - 129,581
+     - met with 21 ps to spare
+     - the offsets reader's element select into its subtraction (``u_idx.u_offs.u_data.read_ptr_q`` into ``c1_low_q``)
      - ``make synth SYNTH_TOP=cur_build_reduced``
    * - Reduced training
-     - 1,184,284
-     - 260,490
-     - met with 5 ps to spare
-     - an unpack unit's weight multiplier (``u_unpack.weight_copy_q`` into ``g_lane[6].u_weight``)
+     - 1,184,537
+     - 260,589
+     - met with 26 ps to spare
+     - the weight reader's address stage (``u_idx.u_weight_burst.s1_q`` into ``s2_low_q``)
      - ``make synth SYNTH_TOP=cur_build_train_reduced``
 
-No synthesis warning is reported. The default training build peaked at about 19 GB of memory in
-an earlier run, so run it alone on a machine of 24 GB.
+No synthesis warning is reported. The runs took 8 and 10 minutes for the default builds and
+under 4 minutes for the reduced builds at 3 or 4 threads, and the default training build peaked
+at 10 GB of memory.
 
 The estimate moves by tens of picoseconds with changes elsewhere in the netlist. In the release
-before, the default inference build missed by 52 ps in the index
-unit's offset check. That check now compares the offsets' high halves a stage early (see Timing
-structure), which takes it out of the estimate and meets in the layouts of both index units.
-The default inference build then missed by 119 ps, from the post unit's delay line register
-files into the mean multipliers, and the reduced inference build met with 25 ps to spare. With
-the delay line's read data registered, the default inference build misses by 71 ps in the index
-unit's chunk fetch and the reduced inference build by 47 ps in an unpack unit's line buffer,
-neither of which the change touches, and every unit of both reduced builds meets the clock after
-layout. Both misses are listed in the README's known issues.
+before, the default inference build missed by 71 ps in the index unit's chunk fetch and the
+reduced inference build by 47 ps in an unpack unit's line buffer. Neither path was changed, and
+with the repairs of this release in the index unit, the write port and the update unit every
+build meets the clock, with 7 to 26 ps to spare.
 
 Timing structure
 ----------------
@@ -459,11 +455,12 @@ A unit alone is timed with the constraints' port budgets on every port, which is
 inside its build, and the units on a fixed die are far larger than they need to be, so unit
 figures are no prediction of the whole build's layout. The whole reduced builds have not been
 laid out, and their synthesized netlists have not been proved equal to the RTL (see Netlist
-sign-off). The layouts with the thinnest margins are the row path's control (WC hold +4.6 ps)
-and the training index unit (WC setup +13.7 ps, after its hold margin of 20 ps).
+sign-off). The layouts with the thinnest margins are the register block (WC hold +4.0 ps), the
+update unit's gradient loader (BC hold +4.6 ps) and the training index unit (WC setup +7.2 ps,
+after its hold margin of 20 ps).
 
-The default inference build misses the clock in synthesis by 71 ps and the reduced inference
-build by 47 ps (see Synthesis). The Adagrad control and the whole row path miss
+Every shipped build of default and reduced size meets the clock in synthesis by 7 to 26 ps (see
+Synthesis), a margin that moves with unrelated changes. The Adagrad control and the whole row path miss
 their unit estimates in the FP adder and multiplier that every unit shares. A faster adder and multiplier would cost the default inference build 88 ps in an unpack
 unit's weight multiplier.
 

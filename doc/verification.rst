@@ -420,7 +420,11 @@ are no kill. Such a mutant gets no verdict, and the stage fails.
 Mutants m02 and m20 are proved equivalent to the design in every run, with synthesis and the
 team's equivalence checker and again with Yosys, and count as equivalent only when both pass.
 Mutant m22 is waived in ``dv/mutants/waivers.tsv``, because it changes only the cycle in which a
-weighted chunk takes its slot and never a result or the order at a port. Each mutant's test log,
+weighted chunk takes its slot and never a result or the order at a port. Mutant m63 is waived,
+because it sets the default of a lookup that every job slot the index unit starts overrides, and
+a proof of the module alone cannot use that. Rows m61 to m66 were drawn on the lines that this
+release changed (``MUTANT_DRAW_SINCE``), and their test column names the test that reaches each
+line. Each mutant's test log,
 the outcome of each simulation and the first 5,000 lines of each failing simulation's log are
 kept in ``build/mutants/results``. Tools, Mutants, gives the forms of failure line that are read
 and the settings of the proof.
@@ -468,6 +472,14 @@ as a whole. These are the limits of the testbench, the checkers and the scripts:
 - The four mutants of the FP8 lines of ``cur_unpack`` (m57 to m60) are all in control logic,
   because the mutant script's classifier finds no data line among the changed lines, and all four
   are killed by the unpack unit testbench alone.
+- The backward reference model takes the position of a read error to be the first position
+  whose access lies in the failed beat, and it does not model updates that wait behind a busy
+  row and are dropped at a stop without their reads. ``bwd_queue_fill`` checks the error
+  position of a failed state line only to that line's 16 positions, under a mask of the
+  record.
+- The stop tests see the block only at its ports. ``train_write_stop`` holds builds with a cache
+  to 32 cycles from the failed row's last write response, because the end of a burst's snoop,
+  from which the specification counts, is not visible there.
 - The cache unit testbench cannot see line state, so in random traffic a hit lost to a spurious
   miss passes unseen there.
 - On builds of more than one port, ``cache_pin_window`` checks only the lines that its first

@@ -167,9 +167,9 @@ times and backward rates in Verification.
 | Deliberate test bugs of `dv/mutants/planted.tsv`, outside CI | no target | 14 of 14 killed, each by the test named in its row | `make planted` |
 | Mutants of `dv/mutants/mutants.tsv` | no survivor, at most two waived | 51 killed, 2 proved equivalent, 1 waived, 0 survived, 0 with no verdict, of 54 rows | `make mutants` |
 | Run time of `.ci/run` on a fresh clone with an empty `HOME` | about 30 min, and within 70 min on 2 cores | 26 min 17 s on 2 cores with nothing else running (3,050 s of processor time), 7 min 27 s on 8 cores; 159 passed, 0 failed | `taskset -c 0,1 /usr/bin/time -v bash .ci/run` |
-| Synthesis at 575 MHz, the four shipped builds of default and reduced size | the stated clock met | missed: default inference by 71 ps and reduced inference by 47 ps (known issues); met: default training with 40 ps to spare, reduced training 5 ps | `make synth`, `make synth SYNTH_TOP=cur_build_<build>` |
-| Layout at 575 MHz unit by unit, both reduced builds, both corners, routed netlists equal to their RTL | every net routed, no router DRC violation, no negative slack, every proof complete | every unit of both builds routed with no violation and no negative setup or hold slack, and every routed netlist proved equal to its RTL; recovery, removal and the paths from the synchronized reset to outputs timed at both corners and met in every unit but `idx`, `train_idx`, `train_out_axi` and the update unit's parts, whose layouts predate that and are not timed there, so `make pnr-report` fails on both builds | `make pnr`, `make pnr PNR_BUILD=train_reduced`, `make pnr-report` |
-| Gate-level run from X of the synthesized reduced builds | the tests pass, every control output known after reset | pass: `gls_forward` and `gls_cache` on the reduced inference build, `gls_train` on the reduced training build, no X on any control output after reset | `make signoff-gls` |
+| Synthesis at 575 MHz, the four shipped builds of default and reduced size | the stated clock met | met: default inference with 7 ps to spare, default training 12 ps, reduced inference 21 ps, reduced training 26 ps | `make synth`, `make synth SYNTH_TOP=cur_build_<build>` |
+| Layout at 575 MHz unit by unit, both reduced builds, both corners, routed netlists equal to their RTL | every net routed, no router DRC violation, no negative slack, every proof complete | every unit of both builds routed with no violation and no negative setup, hold, recovery or removal slack, with the synchronized reset timed as an input (worst WC setup +7.2 ps in `train_idx`, worst removal +31.3 ps in `regs`), and every routed netlist proved equal to its RTL; `make pnr-report` passes on both builds | `make pnr`, `make pnr PNR_BUILD=train_reduced`, `make pnr-report` |
+| Gate-level run from X of the synthesized reduced builds | the tests pass, every control output known after reset | pass: `gls_forward` (3,634 cycles) and `gls_cache` (1,664 cycles) on the reduced inference build, `gls_train` (6,302 cycles) on the reduced training build, no X on any control output after reset | `make signoff-gls` |
 | Equivalence of netlist and RTL | each netlist proved equal to its RTL | every routed unit netlist of both reduced builds proved, the whole builds not proved | `make pnr`, `make signoff` |
 
 ## Known issues
@@ -182,19 +182,23 @@ These tests are listed in `dv/tests/known_issues.txt`, so they run and report bu
 
 - `bwd_rate_sgd` reaches only 78% (D = 64) and 52% (D = 1,024) of its BF16 bounds, below its 80%, on distinct rows whose hazard entries run through 0 to 255 in turn, because the row path takes 16 elements a cycle.
 - `bwd_rate_adagrad` stays below 80% of its bound in five of eight cases, on distinct rows whose hazard entries run through 0 to 255 in turn, because a weighted-sum update takes D/4 cycles in the sum of squares and a BF16 update takes D/16 cycles in the row path.
-- `bwd_queue_fill` meets no stop while the state words and state writes are full, and the state reads and sum requests peak at 127 and 126 of 128, because they share the issue credits and hazard entries with the queues around them.
+- `bwd_queue_fill` meets no stop while the row items and state writes are full, and the state values, state reads and sum requests peak at 127, 124 and 126 of 128, because they share the issue credits and hazard entries with the queues around them, and a read error now halts the job at the failing response.
+- `bwd_stop_state` and `bwd_stop_random` see row and state reads reach row port 0 up to 31 and 33 cycles after the failing response (14 and 17 without a cache), against their 16, because reads that the update unit requested before the halt wait there for space in the reorder buffer and cannot be withdrawn. The specification gives such reads no bound, and no row or state write starts later than 4 cycles after the failing response in these tests.
 - `cache_hot_zipf` takes 0.9% more cycles on average with the cache enabled than disabled over ten seeds (15,338 against 15,290 at its own seed), against the specification's rule, which is taken to be the lookup pipeline's six cycles between a read's handshake and its AR.
 
 These checks fail or are missing:
 
-- The layouts of `idx`, `train_idx`, `train_out_axi` and the update unit's parts predate the timing of the synchronized reset, so their recovery, removal and reset-to-output paths are not timed and `make pnr-report` fails on both builds until they are laid out again from the RTL of this release.
 - The whole reduced builds have not been laid out, and unit figures predict no whole-build layout, because each unit alone is timed with port budgets on every port.
 - The synthesized whole builds have not been proved equal to the RTL, because the equivalence checker gave no answer on them.
 - The formal proofs are bounded at 9 to 20 cycles, because unbounded proofs of the merge unit and the hazard table did not converge within minutes.
 - The cache's stale fill, replacement of a valid way and lookup with every way taken are proved only on a cache of 8 lines in 2 sets, because the 256-line tasks stop at a depth of 14 cycles (Formal proofs, Hot-row cache results).
 - The Murphi model of the line states has one set of two ways and leaves out the pseudo-LRU order, the counters, the enable, reset and overlapping writes, to keep its run within five minutes (Ordering models, Cache line states).
 - Several top-level cache checks are exact only on one-port builds, because the port that reads a row is not specified.
-- Mutant m22 is waived, because it changes only the cycle in which a weighted chunk takes its slot, never a result or the order at a port, which rests on reading the code.
+- Mutant m22 is waived, because it changes only the cycle in which a weighted chunk takes its slot, never a result or the order at a port, which rests on reading the code. Mutant m63 is waived, because it changes the default of a lookup that every reachable job slot overrides, which an equivalence proof of the module alone cannot use. Mutant m66 changes only the cycle in which the offsets reader retires a job after an offsets read error, and it is killed by the assertion that a job is retired with its last token.
+- The backward reference model takes the position of a read error to be the first position whose access lies in the failed beat, but an update parked behind a busy row can be dropped at a stop without its read. `bwd_queue_fill` therefore checks the error position of a failed state line only to the line's 16 positions, and a new test with parked updates ahead of a failing access could expect a position that the block never reads.
+- `train_write_stop` holds builds with a cache to 32 cycles from the failed row's last write response, looser than the specification's bound, which counts from the end of that burst's snoop, because the snoop is not visible at the ports.
+- The late index and weight read tests (`late_indices_*`, `late_weights_*`) passed before the index unit's repair as well, so they show no failure of those readers, and no case was built in which an abort reaches a job before any of its chunks is granted.
+- The whole row path's synthesis estimate (`make pnr-synth PNR_BUILD=train_reduced PNR_UNIT=train_update_row`) was not repeated after its control changed in this release.
 
 These features of the requirements' later work are not built yet:
 
@@ -202,10 +206,10 @@ These features of the requirements' later work are not built yet:
 
 These are limits of the design:
 
-- The default inference build misses the clock in synthesis by 71 ps (`make synth`), in the index unit's chunk fetch (`u_idx.u_chunks`, from `cand_group_q` into `cand_free_q`), and the reduced inference build by 47 ps (`make synth SYNTH_TOP=cur_build_reduced`), in an unpack unit's line buffer (`lines_q` into `buffer_q`). The offset check that missed by 52 ps in the release before now compares the offsets' high halves a stage early, and the post unit now registers its delay line's read data, whose path into the mean multipliers came next at 119 ps. Neither change touches the two paths that now come first, and further attempts were not made in this release. Every unit of both reduced builds meets the clock after layout.
+- Every shipped build of default and reduced size meets the clock in synthesis by only 7 to 26 ps (`make synth`, `make synth SYNTH_TOP=cur_build_<build>`), a margin that moves by tens of picoseconds with unrelated changes. The two paths that missed in the release before (the index unit's chunk fetch and an unpack unit's line buffer) were not changed.
 
 - The Adagrad control and the whole row path miss their unit estimates by 18 ps and 16 ps, in the FP adder and multiplier that every unit shares. Their layouts meet the clock, and faster FP units cost the default inference build 88 ps.
-- The layouts with the thinnest margins are the register block (WC hold +4.0 ps), the row path's control (WC hold +4.6 ps) and the training index unit (WC setup +13.7 ps, after its hold margin of 20 ps), because each unit is timed alone with port budgets on every port.
+- The layouts with the thinnest margins are the register block (WC hold +4.0 ps), the update unit's gradient loader (BC hold +4.6 ps) and the training index unit (WC setup +7.2 ps, after its hold margin of 20 ps), because each unit is timed alone with port budgets on every port. The row path's control meets WC setup (+61.8 ps) only with 40 ps of setup margin kept through its hold repair.
 - A build with a cache adds four cycles to the idle latency (32 against 28 cycles), even with the cache disabled, because every read and beat passes the cache's registers.
 - The cache's RREADY at a row port depends combinationally on RVALID and RID, through a 256-way select of flops. AXI allows it, and synthesis and the cache unit's layout met it within the port budgets, but it leaves a combinational path from the memory side's RID to its RREADY that the system around the block must time.
 - Updates of one row run one after another, each a full memory round trip (two with Adagrad), because the written row is read again from memory.
