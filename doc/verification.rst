@@ -303,34 +303,28 @@ runs start longest first by ``dv/tests/run_times.txt``, and the mutants by
 much, the first with ``dv/run_tests.py --times-from-log build/ci/test.log`` and the second with
 ``MUTANT_TIMES_FROM=build/ci/mutants.log bash dv/mutants/run.sh``.
 
-The run of the table was made alone on a fresh clone with an empty ``HOME``, pinned to two cores
-with ``taskset -c 0,1 /usr/bin/time -v bash .ci/run``. Each stage's time is the wall time at which
-it ended, counted from the start of the stages, and its processor time is the figure that CI
-prints for it.
+The run of the table was made on a fresh clone with an empty ``HOME``, pinned to two cores with
+``taskset -c 0,1 /usr/bin/time -v bash .ci/run``, with no other heavy work on the machine. Each
+stage's wall time and processor time are the figures that CI prints for it. The stages ran in
+this order: coverage and formal from the start, mutants after coverage, lint after formal, elab
+after mutants, and the tests on one job after lint and on two after elab.
 
 .. csv-table::
-   :header: Stage, Ended at, Processor time
+   :header: Stage, Wall time, Processor time
 
-   coverage, 569 s, 630 s
-   formal, 722 s, 661 s
-   lint, 824 s, 100 s
-   elab, 841 s, 17 s
-   mutants, 918 s, 262 s
-   test, "1,571 s", "1,375 s in 251 runs, with one job from 841 s and two from 918 s"
-   Whole run, 26 min 17 s, "3,050 s (2,978 s user, 71 s system), 159 passed, 0 failed"
+   coverage, 766 s, 874 s
+   formal, "1,099 s", 986 s
+   mutants, 479 s, 433 s
+   lint, 165 s, 157 s
+   elab, 24 s, 23 s
+   test, "1,474 s", "2,923 s in 298 runs"
+   Whole run, 45 min 45 s, "5,403 s (5,205 s user, 199 s system), 175 passed, 0 failed"
 
-The same run on eight cores, alone on a fresh clone with an empty ``HOME``
-(``/usr/bin/time -v bash .ci/run``), took 7 min 27 s and 3,419 s of processor time, with 159
-passed and 0 failed. Processor time grows with the load of the machine, so the eight-core run's
-stages took more of it than the two-core run's.
-
-The release before took 98 min 12 s and 193 min of processor time on two cores of another
-machine. On the machine of the table, its test stage took 1,786 s of processor time and its
-formal stage 950 s, both with other work on the machine, so most of that difference lies in the
-machines. The changes of this release took coverage from 818 s to 695 s and the mutants from
-308 s to 266 s in pairs of runs made back to back, and the formal engines chosen per task cut
-about a seventh of the formal stage. The test stage's testbench and model changes cut less than
-the spread between runs.
+Every stage took 1.3 to 1.5 times the processor time of the release before's two-core run on
+this kind of machine, formal and lint among them, which no change of this release touches, and
+the test stage 2.1 times, with 47 more runs. How much of the test stage's growth comes from the
+testbench's new port monitors (``tb_stop_watch``, ``tb_job_reads``), which look at every
+handshake of row port 0, the write port and the index port in every run, was not measured.
 
 Coverage
 ========
