@@ -436,7 +436,7 @@ table they give these results (``make signoff-gls SIGNOFF_TOP=cur_build_reduced`
      - one forward job, then one Adagrad backward job on the same table
      - pass, 6,302 cycles, no X on the 6,293 cycles after reset
 
-On the netlists of this release, the runs took 12 s (reduced inference, both tests) and 18 s
+On the netlists of this release, the runs took 24 s (reduced inference, both tests) and 19 s
 (reduced training) of simulation, with the same cycle counts as in the release before.
 The default builds have not been run at gate level, and no gate-level test has FP8 rows.
 
