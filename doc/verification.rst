@@ -226,11 +226,12 @@ cycles. A rate a few percent over a row-port bound comes from each bag's gradien
 the bound counts and which falls outside the measured window. Why BF16 Adagrad at D = 64
 passes its write-command bound by 3.4% has not been traced.
 
-``bwd_queue_fill`` fills the issue credits, the row items, the row contexts and the pending
-Adagrad updates to 128 and meets a claim, a read response and a stop while each is full. The
-state words and the state writes reach 128 and meet a claim and a read response there, but no
-stop. The state reads and the sum requests peak at 127 and 126, because they share the 128 issue
-credits and the 256 hazard entries with the queues around them.
+``bwd_queue_fill`` fills the issue credits, the row contexts and the pending Adagrad updates to
+128 and meets a claim, a read response and a stop while each is full. The row items and the
+state writes reach 128 and meet a claim and a read response there, but no stop. The state
+values, the state reads and the sum requests peak at 127, 124 and 126, because they share the
+128 issue credits and the 256 hazard entries with the queues around them, and a read error
+halts the job at the failing response at row port 0, before the queues behind it have filled.
 
 Running the checks
 ==================
