@@ -230,9 +230,7 @@ passes its write-command bound by 3.4% has not been traced.
 128 and meets a claim, a read response and a stop while each is full. The row items and the
 state writes reach 128 and meet a claim and a read response there, but no stop. The state
 values, the state reads and the sum requests peak at 127, 124 and 126, because they share the
-128 issue credits and the 256 hazard entries with the queues around them. The state values
-filled while a read error halted the job only once the failing beat was delivered in order, and
-no longer fill since it halts the job at the failing response at row port 0.
+128 issue credits and the 256 hazard entries with the queues around them.
 
 Running the checks
 ==================

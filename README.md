@@ -182,7 +182,7 @@ These tests are listed in `dv/tests/known_issues.txt`, so they run and report bu
 
 - `bwd_rate_sgd` reaches only 78% (D = 64) and 52% (D = 1,024) of its BF16 bounds, below its 80%, on distinct rows whose hazard entries run through 0 to 255 in turn, because the row path takes 16 elements a cycle.
 - `bwd_rate_adagrad` stays below 80% of its bound in five of eight cases, on distinct rows whose hazard entries run through 0 to 255 in turn, because a weighted-sum update takes D/4 cycles in the sum of squares and a BF16 update takes D/16 cycles in the row path.
-- `bwd_queue_fill` meets no stop while the row items and state writes are full, and the state values, state reads and sum requests peak at 127, 124 and 126 of 128, because they share the issue credits and hazard entries with the queues around them, and a read error now halts the job at the failing response.
+- `bwd_queue_fill` meets no stop while the row items and state writes are full, and the state values, state reads and sum requests peak at 127, 124 and 126 of 128, because they share the issue credits and hazard entries with the queues around them.
 - `bwd_stop_state` and `bwd_stop_random` see row and state reads reach row port 0 up to 31 and 33 cycles after the failing response (14 and 17 without a cache), against their 16, because reads that the update unit requested before the halt wait there for space in the reorder buffer and cannot be withdrawn. The specification gives such reads no bound, and no row or state write starts later than 4 cycles after the failing response in these tests.
 - `cache_hot_zipf` takes 0.9% more cycles on average with the cache enabled than disabled over ten seeds (15,338 against 15,290 at its own seed), against the specification's rule, which is taken to be the lookup pipeline's six cycles between a read's handshake and its AR.
 
