@@ -247,30 +247,34 @@ module tb_stop_watch #(
       return;
     end
     beat_addr = w_addr[0] + addr_t'(w_beat * BusBytes);
-    runs = "";
-    for (int unsigned b = 0; b < BusBytes; b++) begin
-      addr_t addr;
-      if (!strb[b]) continue;
-      addr = beat_addr + addr_t'(b);
-      if (b == 0 || !strb[b-1]) runs = {runs, $sformatf(" %h", addr)};
-      if (b == BusBytes - 1 || !strb[b+1]) runs = {runs, $sformatf("-%h", addr)};
-      foreach (beats[n]) begin
-        if (addr >= beats[n].row.first && addr <= beats[n].row.last) begin
-          if (beats[n].fail_at < 0) beats[n].early_bytes++;
-          else beats[n].late_bytes++;
+
+    // Look at strobed bytes only while a failed beat is watched, which is also when the log is open
+    if (beats.size() != 0) begin
+      runs = "";
+      for (int unsigned b = 0; b < BusBytes; b++) begin
+        addr_t addr;
+        if (!strb[b]) continue;
+        addr = beat_addr + addr_t'(b);
+        if (b == 0 || !strb[b-1]) runs = {runs, $sformatf(" %h", addr)};
+        if (b == BusBytes - 1 || !strb[b+1]) runs = {runs, $sformatf("-%h", addr)};
+        foreach (beats[n]) begin
+          if (addr >= beats[n].row.first && addr <= beats[n].row.last) begin
+            if (beats[n].fail_at < 0) beats[n].early_bytes++;
+            else beats[n].late_bytes++;
+          end
+          if (addr < beats[n].banned.first || addr > beats[n].banned.last) continue;
+          beats[n].banned_bytes++;
+          if (!failed_beat)
+            fail($sformatf(
+                 "failed beat %0d (%s): W beat %0d of the burst at %h strobes byte %h at cycle %0d, computed from line %h whose read failed at cycle %0d",
+                 n, beats[n].label, w_beat, w_addr[0], addr, cycle, beats[n].fail.first,
+                 beats[n].fail_at));
+          failed_beat = 1'b1;
         end
-        if (addr < beats[n].banned.first || addr > beats[n].banned.last) continue;
-        beats[n].banned_bytes++;
-        if (!failed_beat)
-          fail($sformatf(
-               "failed beat %0d (%s): W beat %0d of the burst at %h strobes byte %h at cycle %0d, computed from line %h whose read failed at cycle %0d",
-               n, beats[n].label, w_beat, w_addr[0], addr, cycle, beats[n].fail.first,
-               beats[n].fail_at));
-        failed_beat = 1'b1;
       end
+      if (beat_log != 0)
+        $fdisplay(beat_log, "%0d %h %0d %h %h%s", cycle, w_addr[0], w_beat, beat_addr, strb, runs);
     end
-    if (beat_log != 0)
-      $fdisplay(beat_log, "%0d %h %0d %h %h%s", cycle, w_addr[0], w_beat, beat_addr, strb, runs);
     w_beat++;
     if (last) begin
       void'(w_addr.pop_front());
