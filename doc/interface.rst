@@ -297,14 +297,19 @@ of 64 and an AWLEN of at most 63, and it never crosses a 4 KB boundary. A write
 of a row that touches two 4 KB pages is two bursts, and once the first of them
 has been issued the second always follows, even after an error. WSTRB is set on
 exactly the bytes that the write carries, and every beat of a burst has at least
-one strobe set, except the beats of a backward row write that hold bytes of a
-failed read (see Backward errors), which have none. W beats follow the order of
-the AW transfers, and the block never starts a burst's W beats before its AW
-transfer. Several bursts are outstanding at once. The block chooses the AWIDs, no two outstanding bursts
-share one, and the memory may return B responses in any order. In a build
-without a cache BREADY is high in every cycle outside reset. In a build with a
-cache the caches snoop each burst when its B response arrives (see Coherence
-under Hot-row cache), and BREADY may be low while earlier bursts are snooped.
+one strobe set, except in a backward row write whose read failed. There the
+beats from the first one without strobes to the row's last have none (see
+Backward errors). W beats follow the order of the AW transfers, and the block
+never starts a burst's W beats before its AW transfer. Up to 128 writes are
+outstanding at once, a row of two bursts counting as one. The AW of a further
+write waits until the last response of an earlier one has been taken and, in a
+build with a cache, snooped. The cycle bounds under Errors that hold with
+AWREADY high also assume that fewer than 128 writes are outstanding. The block
+chooses the AWIDs, no two outstanding bursts share one, and the memory may
+return B responses in any order. In a build without a cache BREADY is high in
+every cycle outside reset. In a build with a cache the caches snoop each burst
+when its B response arrives (see Coherence under Hot-row cache), and BREADY may
+be low while earlier bursts are snooped.
 
 Pooled rows of one job are written in bag order, but their responses and so
 their arrival in memory are unordered. A forward job completes after the
@@ -1508,10 +1513,16 @@ the bag of p. After a read or write error it is not specified.
 
   A read error halts the job 2 cycles after the failing response at row port 0
   (the R handshake with SLVERR or DECERR), without waiting for earlier reads to
-  be answered. No row or state write is requested after the halt, and with
-  AWREADY high no row or state write of the job has its AW transfer later than
-  8 cycles after the failing response, apart from the second burst of a row
-  whose first burst was already issued. A row of several beats whose write had
+  be answered. A write error takes effect at the B transfer of the failing row's
+  or state word's last write response, and in a build with a cache at the end of
+  the snoop of that burst, timed as for pooled rows under Forward errors. It
+  halts the job 5 cycles later. No row or state write is requested after the
+  halt, and with AWREADY high no row or state write of the job has its AW
+  transfer more than 6 cycles after the halt, apart from the second burst of a
+  row whose first burst was already issued. That is 8 cycles after a failing
+  read response and 11 cycles after a write error takes effect (12 + L cycles
+  after the B transfer of a burst of L lines in a build with a cache, when no
+  earlier snoop is still running). A row of several beats whose write had
   started before the halt still sends its remaining beats. Every beat that
   holds bytes of the failed read beat, and every later beat of that row, is
   sent with WSTRB all zero, and where the row's elements straddle beat

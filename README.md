@@ -197,6 +197,7 @@ These checks fail or are missing:
 - Several top-level cache checks are exact only on one-port builds, because the port that reads a row is not specified.
 - Mutant m22 is waived, because it changes only the cycle in which a weighted chunk takes its slot, never a result or the order at a port, which rests on reading the code. Mutant m63 is waived, because it changes the default of a lookup that every reachable job slot overrides, which an equivalence proof of the module alone cannot use. Mutant m66 changes only the cycle in which the offsets reader retires a job after an offsets read error, and it is killed by the assertion that a job is retired with its last token.
 - The backward reference model takes the position of a read error to be the first position whose access lies in the failed beat, but an update parked behind a busy row can be dropped at a stop without its read. `bwd_queue_fill` therefore checks the error position of a failed state line only to the line's 16 positions, and a new test with parked updates ahead of a failing access could expect a position that the block never reads.
+- No test times the stop after a backward row or state write error. The specification's bound for it (Errors, Backward errors) was worked out from the RTL's path from the write response to the halt, and it was not measured in a test. The same holds for the limit of 128 outstanding writes (Ports, Training write port), which the cycle bounds under Errors assume.
 - `train_write_stop` holds builds with a cache to 32 cycles from the failed row's last write response, looser than the specification's bound, which counts from the end of that burst's snoop, because the snoop is not visible at the ports.
 - The late index and weight read tests (`late_indices_*`, `late_weights_*`) passed before the index unit's repair as well, so they show no failure of those readers, and no case was built in which an abort reaches a job before any of its chunks is granted.
 - The whole row path's synthesis estimate (`make pnr-synth PNR_BUILD=train_reduced PNR_UNIT=train_update_row`) was not repeated after its control changed in this release.
