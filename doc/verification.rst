@@ -312,17 +312,17 @@ after mutants, and the tests on one job after lint and on two after elab.
 .. csv-table::
    :header: Stage, Wall time, Processor time
 
-   coverage, 766 s, 874 s
-   formal, "1,099 s", 986 s
-   mutants, 479 s, 433 s
-   lint, 165 s, 157 s
-   elab, 24 s, 23 s
-   test, "1,474 s", "2,923 s in 298 runs"
-   Whole run, 45 min 45 s, "5,403 s (5,205 s user, 199 s system), 175 passed, 0 failed"
+   coverage, 801 s, 886 s
+   formal, "1,128 s", "1,041 s"
+   mutants, 465 s, 335 s
+   lint, 166 s, 157 s
+   elab, 20 s, 20 s
+   test, "1,181 s", "2,348 s in 298 runs"
+   Whole run, 41 min 17 s, "4,797 s (4,625 s user, 172 s system), 175 passed, 0 failed"
 
-Every stage took 1.3 to 1.5 times the processor time of the release before's two-core run on
+Every stage took 1.2 to 1.6 times the processor time of the release before's two-core run on
 this kind of machine, formal and lint among them, which no change of this release touches, and
-the test stage 2.1 times, with 47 more runs. How much of the test stage's growth comes from the
+the test stage 1.7 times, with 47 more runs. How much of the test stage's growth comes from the
 testbench's new port monitors (``tb_stop_watch``, ``tb_job_reads``), which look at every
 handshake of row port 0, the write port and the index port in every run, was not measured.
 
