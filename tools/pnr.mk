@@ -62,5 +62,5 @@ PNR_EQ_ARGS  = SIGNOFF_TOP=$(PNR_TOP) SIGNOFF_STAGE=routed SIGNOFF_OUT=$(PNR_SIG
 # One row per unit of the build, and the build's own synthesis beside their sum
 PNR_REPORT_RUN = python3 syn/pnr/report.py --build $(PNR_BUILD) \
   --synth $(BUILD)/syn/cur_build_$(PNR_BUILD)/summary.txt \
-  $(foreach unit,$(PNR_UNITS),$(unit) $(BUILD)/pnr/cur_unit_$(unit) \
+  $(foreach unit,$(PNR_UNITS_$(PNR_BUILD)),$(unit) $(BUILD)/pnr/cur_unit_$(unit) \
     $(BUILD)/signoff/cur_unit_$(unit)/routed)
