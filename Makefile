@@ -10,6 +10,15 @@ VENV      := $(BUILD)/venv
 PY        := $(VENV)/bin/python
 PY_PKGS   := numpy==2.4.6 ml-dtypes==0.7.0 softfloatpy==1.2.3.post1
 
+# Builds that a plain make synth and make pnr cover. SYNTH_TOP or PNR_BUILD on the command line
+# names a single one.
+ifndef SYNTH_TOPS
+SYNTH_TOPS := $(or $(SYNTH_TOP),cur_build_default cur_build_train_default)
+endif
+ifndef PNR_BUILDS
+PNR_BUILDS := $(or $(PNR_BUILD),reduced train_reduced)
+endif
+
 include tools/tools.mk
 include tools/signoff.mk
 
@@ -17,7 +26,7 @@ include tools/signoff.mk
 MUTANT_UNITS ?= regs idx split gather rob reduce arith merge post out update cache
 
 .PHONY: all lint lint-verilator lint-slang test elab coverage formal deep-bag deep-bag-top mutants planted model synth \
-        lint-units elab-units pnr pnr-unit pnr-synth pnr-layout pnr-flow pnr-eq pnr-report signoff signoff-eq signoff-gls print-sim print-tools clean
+        lint-units elab-units synth-top pnr pnr-unit pnr-synth pnr-layout pnr-flow pnr-eq pnr-report signoff signoff-eq signoff-gls print-sim print-tools clean
 
 all: lint test elab
 
@@ -159,8 +168,15 @@ print-tools:
 model:
 	bash model/run.sh
 
-# Synthesis of the default build at the stated clock
+# Synthesis of the full-size builds at the stated clock, one build at a time; a build that misses
+# stops none of the others
 synth:
+	@status=0; for top in $(SYNTH_TOPS); do \
+	  $(MAKE) --no-print-directory synth-top SYNTH_TOP=$$top || status=1; \
+	done; \
+	exit $$status
+
+synth-top:
 	$(SYNTH_RUN)
 
 # Units of each build that are laid out one at a time, each from syn/units/cur_unit_<unit>.sv.
@@ -172,17 +188,43 @@ PNR_UNITS_train_reduced := glue split gather rob cache unpack reduce merge post 
                            train_update_sum train_update_row_ctl train_update_lanes \
                            train_update_read train_update_write train_update_hazard train_update_rows \
                            train_update_job train_core_merge
-PNR_UNITS ?= $(PNR_UNITS_$(PNR_BUILD))
 
-# Layout of every unit of one build at the stated clock, outside CI; a failed unit stops none
+# Every unit of PNR_BUILDS, each laid out once
+unique    = $(if $(1),$(firstword $(1)) $(call unique,$(filter-out $(firstword $(1)),$(1))))
+PNR_UNITS ?= $(call unique,$(foreach build,$(PNR_BUILDS),$(PNR_UNITS_$(build))))
+
+# Layouts that run at once, each on PNR_THREADS threads
+PNR_JOBS ?= 2
+
+# Layout of every unit, and synthesis of each whole build for the report, outside CI. A failed
+# unit stops none of the others, and the run ends with the report of each build.
 pnr:
-	@status=0; for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-whole-,$(PNR_BUILDS)) \
+	  $(addprefix pnr-unit-,$(PNR_UNITS)) || status=1; \
+	for build in $(PNR_BUILDS); do \
+	  $(MAKE) --no-print-directory pnr-report PNR_BUILD=$$build || status=1; \
 	done; \
-	$(MAKE) --no-print-directory pnr-report || status=1; \
 	exit $$status
 
+# Label each line of a unit's run, since two units run at once
+pnr-unit-%:
+	@$(MAKE) --no-print-directory pnr-unit PNR_UNIT=$* 2>&1 | sed -u 's/^/$*: /'; \
+	  exit $${PIPESTATUS[0]}
+pnr-unit-% pnr-whole-%: SHELL := bash
+
+pnr-whole-%:
+	@echo "pnr: synthesis of cur_build_$*, log in $(BUILD)/syn/cur_build_$*/synth.log"
+	@rm -f $(BUILD)/syn/cur_build_$*/summary.txt
+	@$(MAKE) --no-print-directory synth-top SYNTH_TOP=cur_build_$* SYNTH_THREADS=$(PNR_THREADS) \
+	  > /dev/null 2>&1; status=$$?; \
+	  sed 's/^/cur_build_$*: /' $(BUILD)/syn/cur_build_$*/summary.txt; \
+	  [ $$status = 0 ] || echo "cur_build_$*: synthesis failed"; \
+	  exit $$status
+
+# Clear the unit's last results first, so that the report never reads a run that failed early
 pnr-unit:
+	@rm -rf $(PNR_OUT)/reports $(PNR_SIGNOFF)
 	@$(MAKE) --no-print-directory pnr-synth
 	@$(MAKE) --no-print-directory pnr-layout
 	@$(MAKE) --no-print-directory pnr-eq

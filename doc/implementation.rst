@@ -4,18 +4,20 @@ Implementation
 
 Every shipped build is a top in ``syn/builds`` (``cur_build_<build>``) that sets the
 configuration struct of the block, and each is implemented on ASAP7 for a clock of 1,739 ps
-(575 MHz). You synthesize a whole build with ``make synth``, lay out the two reduced builds one
-unit at a time with ``make pnr``, and check a netlist against its RTL with ``make signoff``. None
-of these runs in CI. The tools that run each step, and their versions, are listed in Tools.
+(575 MHz). You synthesize the two full-size builds whole with ``make synth``, lay out the two
+reduced builds one unit at a time with ``make pnr``, and check a netlist against its RTL with
+``make signoff``. None of these runs in CI. The tools that run each step, and their versions, are listed in Tools.
 
 Synthesis
 =========
 
-``make synth`` synthesizes one build at the ASAP7 slow corner and times it against the synthesis
-tool's estimate of the layout, which covers the wires, the clock tree and the port buffers.
-``SYNTH_TOP`` names the build and defaults to ``cur_build_default``. The run fails where the
-estimate misses the clock, but it still writes the netlist and a summary of cells, registers and
-slack (``summary.txt``) to ``build/syn/<top>/``. Set ``SYNTH_STAGES`` to a folder to keep the
+``make synth`` synthesizes the default inference and the default training build, one after the
+other, at the ASAP7 slow corner, and times each against the synthesis tool's estimate of the
+layout, which covers the wires, the clock tree and the port buffers. ``SYNTH_TOP`` names a
+single build instead (``make synth SYNTH_TOP=cur_build_reduced``), and ``make pnr`` synthesizes
+the two reduced builds in the same way. The run fails where an estimate misses the clock, but it
+still writes each netlist and a summary of cells, registers and slack (``summary.txt``) to
+``build/syn/<top>/``. Set ``SYNTH_STAGES`` to a folder to keep the
 inner stages of synthesis, which the equivalence check takes as hints (see Netlist sign-off).
 
 .. list-table::
@@ -126,11 +128,16 @@ this release.
 Layout
 ======
 
-``make pnr`` lays out every unit of the reduced inference build, one unit at a time, and
-``make pnr PNR_BUILD=train_reduced`` every unit of the reduced training build. For each unit it
-synthesizes the unit alone from the sources of its build, places and routes it with the
-OpenROAD flow scripts, and proves the routed netlist equal to the unit's RTL. A unit that fails
-stops none of the others, and the run ends with the layout report. The layout reads one
+The full-size builds hold 2.5 and 3.1 million cells and are only synthesized. Layout takes the
+reduced builds (one port, two reducers, eight lanes), which still hold 0.6 and 1.2 million cells,
+so ``make pnr`` lays them out unit by unit. It lays out every unit of both reduced builds, the
+units that the two builds share only once, and runs two units at a time (``PNR_JOBS``), each on
+three threads (``PNR_THREADS``). For each unit it synthesizes the unit alone from the sources of
+its build, places and routes it with the OpenROAD flow scripts, and proves the routed netlist
+equal to the unit's RTL. Beside the units it synthesizes each whole reduced build, as ``make
+synth`` does, for the report. A unit or build that fails stops none of the others, and the run
+ends with the layout report of each build and fails unless both pass. ``PNR_BUILD`` names a
+single build. The layout reads one
 configuration (``syn/pnr/config.mk``) and the constraints of synthesis
 (``syn/constraints.sdc``), and both keep to OpenROAD's own commands and variables. The make
 variables that choose the unit, the threads and the output folder are described in Tools,
@@ -138,7 +145,7 @@ Layout.
 
 ::
 
-  make pnr                              # every unit of the reduced inference build
+  make pnr                              # every unit of both reduced builds
   make pnr PNR_BUILD=train_reduced      # every unit of the reduced training build
   make pnr-unit PNR_UNIT=rob            # one unit: synthesis, layout and equivalence
   make pnr-synth PNR_UNIT=rob           # synthesis of one unit alone

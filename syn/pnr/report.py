@@ -166,7 +166,10 @@ def main(argv):
     try:
         synth = read_pairs(Path(args.synth), SYNTH_KEYS, SYNTH_KEYS, number)
         print(f"report: {args.build}: units {total_cells:,.0f} cells after layout, "
-              f"whole build {synth['cells']:,.0f} cells after synthesis")
+              f"whole build {synth['cells']:,.0f} cells and {synth['slack']:+.0f} ps of slack "
+              f"after synthesis")
+        if synth["slack"] < 0:
+            problems.append(f"{args.build}: synthesis of the whole build misses the clock")
     except ReportError as error:
         problems.append(f"{args.build}: synthesis of the whole build: {error}")
 

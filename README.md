@@ -95,13 +95,20 @@ make formal   # bounded proofs of merge ordering, split credits and hazard-table
 make coverage # line, branch and cover point coverage under Verilator
 make mutants  # the one-line RTL faults of dv/mutants/mutants.tsv, each on a copy
 make planted  # deliberate test bugs of dv/mutants/planted.tsv, each on a copy (outside CI)
-make synth    # synthesis of the default build at the stated clock (outside CI)
+make synth    # synthesis of the default inference and training builds at the stated clock (outside CI)
 make signoff  # equivalence and gate-level run of one netlist (outside CI)
-make pnr      # synthesis, layout and equivalence of each unit of the reduced build (outside CI)
+make pnr      # layout and equivalence of every unit of both reduced builds (outside CI)
 make deep-bag # one bag of 2^24 indices through the merge unit testbench (outside CI)
 make deep-bag-top # one bag of 2^24 indices at C = 4,096 through the smallest build (outside CI)
 make model    # Murphi ordering models (outside CI)
 ```
+
+The full-size builds hold 2.5 and 3.1 million cells, so `make synth` synthesizes and times them
+whole and nothing lays them out. `make pnr` lays out the reduced builds (one port, two reducers,
+eight lanes), and since these still hold 0.6 and 1.2 million cells, it takes them unit by unit:
+every unit of both builds, each from its wrapper in `syn/units`, with one configuration and one
+constraints file. It also synthesizes each whole reduced build for its report (Implementation,
+Layout).
 
 `.ci/run` installs the Python packages into `build/venv`, runs lint, elab, test, formal,
 coverage and mutants side by side, and ends with a line `N passed, N failed`. Tests listed in
