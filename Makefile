@@ -182,12 +182,13 @@ synth-top:
 # Units of each build that are laid out one at a time, each from syn/units/cur_unit_<unit>.sv.
 # The training build shares the inference build's netlists of the units that do not read the
 # training flag of the configuration.
-PNR_UNITS_reduced       := glue regs idx split gather rob cache unpack reduce merge post out_stream
+PNR_UNITS_reduced       := glue regs idx split gather rob cache unpack reduce merge post out_stream \
+                           core_merge
 PNR_UNITS_train_reduced := glue split gather rob cache unpack reduce merge post train_regs train_idx \
                            train_out_axi train_update_front train_update_adagrad train_update_grad \
                            train_update_sum train_update_row_ctl train_update_lanes \
                            train_update_read train_update_write train_update_hazard train_update_rows \
-                           train_update_job train_core_merge
+                           train_update_job core_merge
 
 # Every unit of PNR_BUILDS, each laid out once
 unique    = $(if $(1),$(firstword $(1)) $(call unique,$(filter-out $(firstword $(1)),$(1))))

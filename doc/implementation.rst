@@ -161,11 +161,11 @@ the interface types and the depths as its build does, and adds no logic.
 units hold the module of the same name (``idx`` holds ``cur_idx``, ``train_out_axi`` holds
 ``cur_out_axi``). ``gather``, ``rob`` and ``cache`` are those of port 0, and ``unpack`` and
 ``reduce`` stand for the two instances of the reduced builds. ``glue`` holds the reset
-synchronizer and the row arbiters, and ``train_core_merge`` the training core's two stream
-merges (``cur_stream_merge``), which take the update unit's reads into port 0 and its
-completions into those of the forward path. These are the only logic of the tops outside the
-other units. In the inference build the stream merges' second inputs are tied off, so they
-reduce to wires.
+synchronizer and the row arbiters, and ``core_merge`` the core's two stream merges
+(``cur_stream_merge``), which take the update unit's reads into port 0 and its completions into
+those of the forward path. These are the only logic of the tops outside the other units. The
+inference build ties the merges' second inputs to zero, which still leaves an AND gate on each
+data bit, so ``core_merge`` is laid out in both builds, with the second inputs as ports.
 
 The update unit has 537,981 cells after synthesis (``make pnr-synth PNR_UNIT=train_update``),
 past the 150,000 at which a unit is laid out in parts, and ``cur_update`` holds only the
@@ -181,8 +181,8 @@ sixteen lanes, as two halves of eight (``train_update_lanes``, 70,436 cells), ar
 apart.
 
 The training build shares ``glue``, ``split``, ``gather``, ``rob``, ``cache``, ``unpack``,
-``reduce``, ``merge`` and ``post`` with the inference build, because these modules do not read
-the training flag of the configuration. Apart from the cache, whose netlists were not compared,
+``reduce``, ``merge``, ``post`` and ``core_merge`` with the inference build, because these
+modules do not read the training flag of the configuration. Apart from the cache, whose netlists were not compared,
 their netlists from training wrappers are the same gate for gate as those of the inference
 wrappers. The index unit of the training build (``train_idx``) adds the backward index stream.
 
@@ -267,7 +267,7 @@ pin edge and no area. Every unit is laid out with these settings of ``syn/pnr/co
      - without it, the hold buffers that repair put on the lane inputs, which share a path with the output queue's data, left WC setup at -17.2 ps after routing
 
 The units on the 170 um die are ``glue``, ``regs``, ``split``, ``gather``, ``reduce``, ``post``,
-``out_stream``, ``train_regs``, ``train_out_axi``, ``train_core_merge`` and the update unit's
+``out_stream``, ``core_merge``, ``train_regs``, ``train_out_axi`` and the update unit's
 front end, gradient loader, read and write control and row path control. Inside the build the
 job table is an internal bus, so these dies are larger than the units need.
 

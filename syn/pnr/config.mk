@@ -35,7 +35,7 @@ export PLACE_DENSITY     = 0.55
 PNR_WIDE_UNITS = cur_unit_glue cur_unit_regs cur_unit_split cur_unit_gather cur_unit_post \
                  cur_unit_reduce cur_unit_out_stream cur_unit_train_regs cur_unit_train_out_axi \
                  cur_unit_train_update_front cur_unit_train_update_grad cur_unit_train_update_read \
-                 cur_unit_train_update_write cur_unit_train_update_row_ctl cur_unit_train_core_merge
+                 cur_unit_train_update_write cur_unit_train_update_row_ctl cur_unit_core_merge
 ifneq ($(filter $(DESIGN_NAME),$(PNR_WIDE_UNITS)),)
 export CORE_UTILIZATION =
 export DIE_AREA  = 0 0 170 170

@@ -1,6 +1,6 @@
-// Read and completion merges of the training core of the reduced training build
+// Read and completion merges of the core of the reduced builds
 
-module cur_unit_train_core_merge (
+module cur_unit_core_merge (
     input  logic           clk_i,
     input  logic           rst_ni,
     input  logic           rd_valid_i,
