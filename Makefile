@@ -225,7 +225,7 @@ pnr-whole-%:
 
 # Clear the unit's last results first, so that the report never reads a run that failed early
 pnr-unit:
-	@rm -rf $(PNR_OUT)/reports $(PNR_SIGNOFF)
+	@rm -rf $(PNR_OUT)/reports $(PNR_OUT)/$(PNR_TOP)_routed.v $(PNR_OUT)/$(PNR_TOP)_routed.def $(PNR_SIGNOFF)
 	@$(MAKE) --no-print-directory pnr-synth
 	@$(MAKE) --no-print-directory pnr-layout
 	@$(MAKE) --no-print-directory pnr-eq

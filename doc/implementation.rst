@@ -281,12 +281,23 @@ Results
 A unit passes when every net is routed, the router reports no DRC violation, neither corner
 has negative setup, hold, recovery or removal slack, every set and clear pin that a signal
 drives has a recovery and a removal check at both corners (but the synchronizer's own clears in
-``glue``), and the routed netlist is proved equal to its RTL. ``make pnr-report`` reads the last
-run of every unit of ``PNR_BUILD``, prints one row a unit and fails unless every unit passes. A
-summary without recovery or removal figures fails the unit. Slack is the worst of the unit at
-each corner, in ps, and utilization is the share of the core that cells and macros take. The
-worst recovery and removal paths of each corner, and the paths from ``rst_ni`` to outputs, are
-written to ``6_reset_checks.rpt`` among the unit's reports.
+``glue``), and the routed netlist is proved equal to its RTL. The layout is timed at the clock
+period of the constraints, and the unit fails where any port lacks its minimum or maximum delay,
+a register has no clock, an endpoint is not timed or a combinational loop is found (listed in
+``6_check_setup.rpt``). The violations of the DRC report must match the router's own count in
+the flow's metrics, the clock nets count among the routed nets, and the proof must be of this
+unit's routed netlist, which must be the flow's final netlist. A negative slack that rounds to
+-0.00 fails, and so does a slack of a microsecond or more, which means that no path was timed.
+
+``make pnr-report`` reads the last run of every unit of ``PNR_BUILD``, prints one row a unit and
+fails unless every unit passes. ``make pnr-unit`` deletes the unit's reports, routed netlist and
+proof before it starts, so that a run that fails early leaves nothing to pass. A summary without
+recovery or removal figures fails the unit. Slack is the worst of the unit at each corner, in
+ps, and utilization is the share of the core that cells and macros take. The worst recovery and
+removal paths of each corner, and the paths from ``rst_ni`` to outputs, are written to
+``6_reset_checks.rpt`` among the unit's reports. The report does not check that its runs were
+made from the present RTL, and the unit lists in the Makefile are kept by hand, so a module
+added to a top outside every unit would not be laid out.
 
 Every unit of both builds was laid out again with the reset timed. It has every net routed, no
 router DRC violation and no negative slack, and its routed netlist is proved equal to its RTL.

@@ -2,6 +2,9 @@
 # Layout report of the units of one build
 
 import argparse
+import filecmp
+import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -10,13 +13,18 @@ CORNERS = ("wc", "bc")
 CHECKS = ("setup", "hold")
 RESET_CHECKS = ("recovery", "removal")
 EQUIVALENCE_KEYS = ("netlist", "equivalence", "equivalence_exit", "equivalence_seconds")
-SUMMARY_KEYS = ["cells", "flops", "macros", "core_area", "utilization", "unrouted_nets"] + [
+SUMMARY_KEYS = ["cells", "flops", "macros", "core_area", "utilization", "unrouted_nets",
+                "clock_period", "constraints_complete"] + [
     f"{corner}_{check}_{kind}" for corner in CORNERS for check in CHECKS for kind in ("ws", "tns")
 ] + ["reset_pins", "sync_clears"] + [
     f"{corner}_{check}_{kind}" for corner in CORNERS for check in RESET_CHECKS
     for kind in ("pins", "ws")
 ]
 SYNTH_KEYS = ("cells", "registers", "slack")
+CONSTRAINTS = Path(__file__).resolve().parents[1] / "constraints.sdc"
+
+# A slack this large in ps means that no path was timed
+UNTIMED_SLACK = 1e6
 
 
 class ReportError(Exception):
@@ -27,6 +35,19 @@ def number(value):
     if not re.fullmatch(r"-?\d+(?:\.\d+)?", value):
         raise ValueError(value)
     return float(value)
+
+
+def negative(value):
+    """Below zero, or a negative value rounded to -0.00."""
+    return math.copysign(1.0, value) < 0
+
+
+def stated_period():
+    """Clock period of the constraints, in ps."""
+    found = re.findall(r"^set clock_period (\d+)$", CONSTRAINTS.read_text(), re.MULTILINE)
+    if len(found) != 1:
+        raise SystemExit(f"report: no single clock period in {CONSTRAINTS}")
+    return float(found[0])
 
 
 def number_or_none(value):
@@ -44,7 +65,7 @@ def read_pairs(path, keys, required, convert):
             continue
         key, _, value = line.strip().partition(" ")
         try:
-            if key not in keys or not value:
+            if key not in keys or not value or key in values:
                 raise ValueError(line)
             values[key] = convert(value)
         except ValueError:
@@ -67,28 +88,60 @@ def count_drc(path):
     return count
 
 
-def read_unit(out_dir, signoff_dir):
+def router_drc(path):
+    """Violations that the router counted after its last pass, from the flow's metrics."""
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    try:
+        return float(json.loads(path.read_text())["detailedroute__route__drc_errors"])
+    except (ValueError, KeyError, TypeError):
+        raise ReportError(f"{path}: no violation count of the router") from None
+
+
+def read_unit(name, out_dir, signoff_dir):
     out_dir = Path(out_dir)
+    top = f"cur_unit_{name}"
     found = sorted(out_dir.glob("reports/asap7/*/base"))
-    if len(found) != 1:
-        raise ReportError(f"{out_dir}: expected one report folder, found {len(found)}")
+    if len(found) != 1 or found[0].parent.name != top:
+        raise ReportError(f"{out_dir}: expected the one report folder of {top}, found "
+                          f"{', '.join(path.parent.name for path in found) or 'none'}")
     reports = found[0]
     unit = read_pairs(reports / "6_summary.rpt", SUMMARY_KEYS, SUMMARY_KEYS, number_or_none)
     for key, value in unit.items():
         if value is None and not key.endswith(tuple(f"_{check}_ws" for check in RESET_CHECKS)):
             raise ReportError(f"{reports / '6_summary.rpt'}: no value for {key}")
     unit["drc"] = count_drc(reports / "5_route_drc.rpt")
-    unit["equivalence"] = read_pairs(Path(signoff_dir) / "equivalence.txt", EQUIVALENCE_KEYS,
-                                     ("equivalence",), str)["equivalence"]
+    unit["router_drc"] = router_drc(out_dir / "logs/asap7" / top / "base/5_2_route.json")
+
+    # Take the proof only of this unit's routed netlist, copied from the flow's final netlist
+    routed = out_dir.resolve() / f"{top}_routed.v"
+    final = out_dir / "results/asap7" / top / "base/6_final.v"
+    record = read_pairs(Path(signoff_dir) / "equivalence.txt", EQUIVALENCE_KEYS,
+                        EQUIVALENCE_KEYS, str)
+    if Path(record["netlist"]) != routed:
+        raise ReportError(f"{signoff_dir}: proof of {record['netlist']}, not of {routed}")
+    if not routed.is_file() or not final.is_file() or not filecmp.cmp(routed, final, shallow=False):
+        raise ReportError(f"{routed} is missing or differs from {final}")
+    unit["equivalence"] = record["equivalence"]
+    if record["equivalence"] == "pass" and record["equivalence_exit"] != "0":
+        unit["equivalence"] = f"pass with exit {record['equivalence_exit']}"
     return unit
 
 
-def failures_of(unit):
+def failures_of(unit, period):
     failures = []
+    if unit["clock_period"] != period:
+        failures.append(f"clock period {unit['clock_period']:.0f} ps, not {period:.0f} ps")
+    if unit["constraints_complete"] != 1:
+        failures.append("a port without its delays, a register without a clock or an untimed "
+                        "endpoint (6_check_setup.rpt)")
     for corner in CORNERS:
         for check in CHECKS:
-            if unit[f"{corner}_{check}_ws"] < 0:
+            worst = unit[f"{corner}_{check}_ws"]
+            if negative(worst):
                 failures.append(f"negative {check} slack at {corner.upper()}")
+            elif worst >= UNTIMED_SLACK:
+                failures.append(f"no {check} path timed at {corner.upper()}")
     # Every driven set and clear pin is checked, but the synchronizer's own clears
     expected = unit["reset_pins"] - unit["sync_clears"]
     for corner in CORNERS:
@@ -100,12 +153,15 @@ def failures_of(unit):
                                 f"at {corner.upper()}")
             elif worst is None and expected > 0:
                 failures.append(f"no {check} slack at {corner.upper()}")
-            elif worst is not None and worst < 0:
+            elif worst is not None and negative(worst):
                 failures.append(f"negative {check} slack at {corner.upper()}")
     if unit["unrouted_nets"] > 0:
         failures.append("unrouted nets")
-    if unit["drc"] > 0:
+    if unit["drc"] > 0 or unit["router_drc"] > 0:
         failures.append("router DRC violations")
+    if unit["drc"] != unit["router_drc"]:
+        failures.append(f"{unit['drc']} violations in the DRC report against the router's "
+                        f"{unit['router_drc']:.0f}")
     if unit["equivalence"] != "pass":
         failures.append(f"equivalence {unit['equivalence']}")
     return failures
@@ -139,10 +195,11 @@ def main(argv):
     rows = []
     problems = []
     total_cells = 0
+    period = stated_period()
     for name, out_dir, signoff_dir in zip(args.units[::3], args.units[1::3], args.units[2::3]):
         print(f"report: reading {name} from {out_dir}")
         try:
-            unit = read_unit(out_dir, signoff_dir)
+            unit = read_unit(name, out_dir, signoff_dir)
         except ReportError as error:
             problems.append(f"{name}: {error}")
             rows.append([name] + ["missing"] * (len(header) - 1))
@@ -155,7 +212,7 @@ def main(argv):
             reset_slack(unit, "wc"), reset_slack(unit, "bc"),
             f"{unit['reset_pins']:.0f} ({unit['sync_clears']:.0f} cut)",
             f"{unit['unrouted_nets']:.0f}", str(unit["drc"]), unit["equivalence"]])
-        problems += [f"{name}: {failure}" for failure in failures_of(unit)]
+        problems += [f"{name}: {failure}" for failure in failures_of(unit, period)]
 
     # Print the table with every column as wide as its longest entry
     widths = [max(len(row[column]) for row in rows + [header]) for column in range(len(header))]
@@ -168,7 +225,7 @@ def main(argv):
         print(f"report: {args.build}: units {total_cells:,.0f} cells after layout, "
               f"whole build {synth['cells']:,.0f} cells and {synth['slack']:+.0f} ps of slack "
               f"after synthesis")
-        if synth["slack"] < 0:
+        if negative(synth["slack"]):
             problems.append(f"{args.build}: synthesis of the whole build misses the clock")
     except ReportError as error:
         problems.append(f"{args.build}: synthesis of the whole build: {error}")

@@ -35,10 +35,10 @@ set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
 puts $summary [format "core_area %.1f" $core_area]
 puts $summary [format "utilization %.1f" [expr {100.0 * $placed_area / $core_area}]]
 
-# Count signal nets with two or more pins and no wire
+# Count nets with two or more pins and no wire, the clock nets among them
 set unrouted 0
 foreach net [$block getNets] {
-  if {[$net getSigType] ne "SIGNAL"} {
+  if {[$net getSigType] in {POWER GROUND}} {
     continue
   }
   set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
@@ -47,6 +47,13 @@ foreach net [$block getNets] {
   }
 }
 puts $summary "unrouted_nets $unrouted"
+
+# Report the clock period, and whether every port has its delays, every register a clock and
+# every endpoint a check, with the gaps in a report of their own
+puts $summary [format "clock_period %.2f" [get_property [get_clocks clk_i] period]]
+set complete [check_setup -verbose -no_clock -unconstrained_endpoints -no_input_delay \
+                -no_output_delay -loops > $::env(REPORTS_DIR)/6_check_setup.rpt]
+puts $summary "constraints_complete $complete"
 
 # Report slack per corner in picoseconds
 foreach corner $::env(CORNERS) {
