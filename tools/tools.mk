@@ -29,7 +29,12 @@ SYNTH_TOP ?= cur_build_default
 SYNTH_SOURCES ?= syn/builds/$(SYNTH_TOP).sv
 SYNTH_F ?= $(if $(filter cur_build_train_%,$(SYNTH_TOP)),$(TRAIN_F),$(RTL_F))
 SYNTH_OUT ?= $(BUILD)/syn/$(SYNTH_TOP)
-SYNTH_RUN = mkdir -p $(SYNTH_OUT) && { $(SYNTH) tools/synth.tcl $(SYNTH_TOP) $(SYNTH_F) $(SYNTH_OUT) $(SYNTH_SOURCES) 2>&1; echo $$? > $(SYNTH_OUT)/status; } | tee $(SYNTH_OUT)/synth.log && \
+
+# End the summary with whether the run passed, so that no report takes a failed run's figures
+SYNTH_RUN = mkdir -p $(SYNTH_OUT) && rm -f $(SYNTH_OUT)/summary.txt && { $(SYNTH_CHECKS); }; \
+  status=$$?; echo "passed $$([ $$status = 0 ] && echo 1 || echo 0)" >> $(SYNTH_OUT)/summary.txt; \
+  exit $$status
+SYNTH_CHECKS = { $(SYNTH) tools/synth.tcl $(SYNTH_TOP) $(SYNTH_F) $(SYNTH_OUT) $(SYNTH_SOURCES) 2>&1; echo $$? > $(SYNTH_OUT)/status; } | tee $(SYNTH_OUT)/synth.log && \
   $(SYNTH_SUMMARY_RUN) && test "$$(cat $(SYNTH_OUT)/status)" = 0 && \
   if grep 'SDC-002' $(SYNTH_OUT)/synth.log; then echo "synth: $(SYNTH_TOP) did not run every constraint"; false; fi && \
   grep -q 'FLOW-040.* is met ' $(SYNTH_OUT)/synth.log
