@@ -200,6 +200,10 @@ PNR_JOBS ?= 2
 # Layout of every unit, and synthesis of each whole build for the report, outside CI. A failed
 # unit stops none of the others, and the run ends with the report of each build.
 pnr:
+	@if [ -n "$(filter-out file,$(origin PNR_OUT) $(origin PNR_TOP) $(origin PNR_SIGNOFF))" ]; then \
+	  echo "pnr: PNR_OUT, PNR_TOP and PNR_SIGNOFF name a single unit, so set them for make pnr-unit"; \
+	  exit 2; \
+	fi
 	@status=0; \
 	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-whole-,$(PNR_BUILDS)) \
 	  $(addprefix pnr-unit-,$(PNR_UNITS)) || status=1; \
@@ -213,6 +217,7 @@ pnr-unit-%:
 	@$(MAKE) --no-print-directory pnr-unit PNR_UNIT=$* 2>&1 | sed -u 's/^/$*: /'; \
 	  exit $${PIPESTATUS[0]}
 pnr-unit-% pnr-whole-%: SHELL := bash
+.PHONY: $(addprefix pnr-unit-,$(PNR_UNITS)) $(addprefix pnr-whole-,$(PNR_BUILDS))
 
 pnr-whole-%:
 	@echo "pnr: synthesis of cur_build_$*, log in $(BUILD)/syn/cur_build_$*/synth.log"
@@ -234,9 +239,11 @@ pnr-synth:
 	@echo "pnr: synthesis of $(PNR_TOP)"
 	@$(PNR_SYNTH_RUN)
 
-# The wrapper holds the whole flow step, so that a lock also covers the clean start
+# The wrapper holds the whole flow step, so that a lock also covers the clean start. The last
+# proof goes first, since it is of the netlist that this run replaces.
 pnr-layout:
 	@echo "pnr: layout of $(PNR_TOP), log in $(PNR_OUT)/flow.log"
+	@rm -rf $(PNR_SIGNOFF)
 	@$(PNR_WRAP) $(MAKE) --no-print-directory pnr-flow
 	@$(PNR_COPY_RUN)
 

@@ -131,10 +131,10 @@ Layout
 The full-size builds hold 2.5 and 3.1 million cells and are only synthesized. Layout takes the
 reduced builds (one port, two reducers, eight lanes), which still hold 0.6 and 1.2 million cells,
 so ``make pnr`` lays them out unit by unit. It lays out every unit of both reduced builds, the
-units that the two builds share only once, and runs two units at a time (``PNR_JOBS``), each on
+units that the two builds share only once, and runs two jobs at a time (``PNR_JOBS``), each on
 three threads (``PNR_THREADS``). For each unit it synthesizes the unit alone from the sources of
 its build, places and routes it with the OpenROAD flow scripts, and proves the routed netlist
-equal to the unit's RTL. Beside the units it synthesizes each whole reduced build, as ``make
+equal to the unit's RTL. Before the units it synthesizes each whole reduced build, as ``make
 synth`` does, for the report. A unit or build that fails stops none of the others, and the run
 ends with the layout report of each build and fails unless both pass. ``PNR_BUILD`` names a
 single build. The layout reads one
@@ -165,7 +165,8 @@ synchronizer and the row arbiters, and ``core_merge`` the core's two stream merg
 (``cur_stream_merge``), which take the update unit's reads into port 0 and its completions into
 those of the forward path. These are the only logic of the tops outside the other units. The
 inference build ties the merges' second inputs to zero, which still leaves an AND gate on each
-data bit, so ``core_merge`` is laid out in both builds, with the second inputs as ports.
+data bit, so ``core_merge`` is laid out once with the second inputs as ports and reported in
+both builds. Its wrapper sets no configuration.
 
 The update unit has 537,981 cells after synthesis (``make pnr-synth PNR_UNIT=train_update``),
 past the 150,000 at which a unit is laid out in parts, and ``cur_update`` holds only the
@@ -181,8 +182,8 @@ sixteen lanes, as two halves of eight (``train_update_lanes``, 70,436 cells), ar
 apart.
 
 The training build shares ``glue``, ``split``, ``gather``, ``rob``, ``cache``, ``unpack``,
-``reduce``, ``merge``, ``post`` and ``core_merge`` with the inference build, because these
-modules do not read the training flag of the configuration. Apart from the cache, whose netlists were not compared,
+``reduce``, ``merge`` and ``post`` with the inference build, because these modules do not read
+the training flag of the configuration. Apart from the cache, whose netlists were not compared,
 their netlists from training wrappers are the same gate for gate as those of the inference
 wrappers. The index unit of the training build (``train_idx``) adds the backward index stream.
 
@@ -297,7 +298,9 @@ ps, and utilization is the share of the core that cells and macros take. The wor
 removal paths of each corner, and the paths from ``rst_ni`` to outputs, are written to
 ``6_reset_checks.rpt`` among the unit's reports. The report does not check that its runs were
 made from the present RTL, and the unit lists in the Makefile are kept by hand, so a module
-added to a top outside every unit would not be laid out.
+added to a top outside every unit would not be laid out. It takes the proof's verdict from the
+equivalence checker's exit code, and reads neither the findings of the reference step nor its
+list of modules kept as boxes.
 
 Every unit of both builds was laid out again with the reset timed. It has every net routed, no
 router DRC violation and no negative slack, and its routed netlist is proved equal to its RTL.

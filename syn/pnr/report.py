@@ -20,7 +20,7 @@ SUMMARY_KEYS = ["cells", "flops", "macros", "core_area", "utilization", "unroute
     f"{corner}_{check}_{kind}" for corner in CORNERS for check in RESET_CHECKS
     for kind in ("pins", "ws")
 ]
-SYNTH_KEYS = ("cells", "registers", "slack")
+SYNTH_KEYS = ("cells", "registers", "slack", "passed")
 CONSTRAINTS = Path(__file__).resolve().parents[1] / "constraints.sdc"
 
 # A slack this large in ps means that no path was timed
@@ -118,7 +118,7 @@ def read_unit(name, out_dir, signoff_dir):
     final = out_dir / "results/asap7" / top / "base/6_final.v"
     record = read_pairs(Path(signoff_dir) / "equivalence.txt", EQUIVALENCE_KEYS,
                         EQUIVALENCE_KEYS, str)
-    if Path(record["netlist"]) != routed:
+    if Path(record["netlist"]).resolve() != routed:
         raise ReportError(f"{signoff_dir}: proof of {record['netlist']}, not of {routed}")
     if not routed.is_file() or not final.is_file() or not filecmp.cmp(routed, final, shallow=False):
         raise ReportError(f"{routed} is missing or differs from {final}")
@@ -131,7 +131,7 @@ def read_unit(name, out_dir, signoff_dir):
 def failures_of(unit, period):
     failures = []
     if unit["clock_period"] != period:
-        failures.append(f"clock period {unit['clock_period']:.0f} ps, not {period:.0f} ps")
+        failures.append(f"clock period {unit['clock_period']:g} ps, not {period:g} ps")
     if unit["constraints_complete"] != 1:
         failures.append("a port without its delays, a register without a clock or an untimed "
                         "endpoint (6_check_setup.rpt)")
@@ -155,6 +155,8 @@ def failures_of(unit, period):
                 failures.append(f"no {check} slack at {corner.upper()}")
             elif worst is not None and negative(worst):
                 failures.append(f"negative {check} slack at {corner.upper()}")
+            elif worst is not None and worst >= UNTIMED_SLACK:
+                failures.append(f"no {check} path timed at {corner.upper()}")
     if unit["unrouted_nets"] > 0:
         failures.append("unrouted nets")
     if unit["drc"] > 0 or unit["router_drc"] > 0:
@@ -225,7 +227,9 @@ def main(argv):
         print(f"report: {args.build}: units {total_cells:,.0f} cells after layout, "
               f"whole build {synth['cells']:,.0f} cells and {synth['slack']:+.0f} ps of slack "
               f"after synthesis")
-        if negative(synth["slack"]):
+        if synth["passed"] != 1:
+            problems.append(f"{args.build}: synthesis of the whole build did not pass")
+        elif negative(synth["slack"]):
             problems.append(f"{args.build}: synthesis of the whole build misses the clock")
     except ReportError as error:
         problems.append(f"{args.build}: synthesis of the whole build: {error}")
