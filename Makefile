@@ -199,27 +199,34 @@ PNR_JOBS ?= 2
 
 # Layout of every unit, and synthesis of each whole build for the report, outside CI. A failed
 # unit stops none of the others, and the run ends with the report of each build.
+PNR_UNIT_JOBS  = $(addprefix pnr-unit-,$(PNR_UNITS))
+PNR_WHOLE_JOBS = $(addprefix pnr-whole-,$(PNR_BUILDS))
+
 pnr:
 	@if [ -n "$(filter-out file,$(origin PNR_OUT) $(origin PNR_TOP) $(origin PNR_SIGNOFF))" ]; then \
 	  echo "pnr: PNR_OUT, PNR_TOP and PNR_SIGNOFF name a single unit, so set them for make pnr-unit"; \
 	  exit 2; \
 	fi
 	@status=0; \
-	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-whole-,$(PNR_BUILDS)) \
-	  $(addprefix pnr-unit-,$(PNR_UNITS)) || status=1; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(PNR_WHOLE_JOBS) $(PNR_UNIT_JOBS) || status=1; \
 	for build in $(PNR_BUILDS); do \
 	  $(MAKE) --no-print-directory pnr-report PNR_BUILD=$$build || status=1; \
 	done; \
 	exit $$status
 
-# Label each line of a unit's run, since two units run at once
-pnr-unit-%:
-	@$(MAKE) --no-print-directory pnr-unit PNR_UNIT=$* 2>&1 | sed -u 's/^/$*: /'; \
-	  exit $${PIPESTATUS[0]}
-pnr-unit-% pnr-whole-%: SHELL := bash
-.PHONY: $(addprefix pnr-unit-,$(PNR_UNITS)) $(addprefix pnr-whole-,$(PNR_BUILDS))
+# Static pattern rules, since make looks for no pattern rule for a phony target
+.PHONY: $(PNR_UNIT_JOBS) $(PNR_WHOLE_JOBS)
+$(PNR_UNIT_JOBS) $(PNR_WHOLE_JOBS): SHELL := bash
 
-pnr-whole-%:
+# Run each unit's steps and the flow's own make one at a time, without the keep-going of the
+# jobs around them, because the flow's stages leave some of their outputs as side effects that a
+# parallel make looks for too early. Label each line, since two units run at once.
+$(PNR_UNIT_JOBS): pnr-unit-%:
+	@$(MAKE) -j1 -S --no-print-directory pnr-unit PNR_UNIT=$* 2>&1 | \
+	  sed -u -e '/-j1 forced in submake/d' -e 's/^/$*: /'; \
+	  exit $${PIPESTATUS[0]}
+
+$(PNR_WHOLE_JOBS): pnr-whole-%:
 	@echo "pnr: synthesis of cur_build_$*, log in $(BUILD)/syn/cur_build_$*/synth.log"
 	@rm -f $(BUILD)/syn/cur_build_$*/summary.txt
 	@$(MAKE) --no-print-directory synth-top SYNTH_TOP=cur_build_$* SYNTH_THREADS=$(PNR_THREADS) \
