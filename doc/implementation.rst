@@ -40,23 +40,23 @@ inner stages of synthesis, which the equivalence check takes as hints (see Netli
      - 562,679
      - met with 12 ps to spare
      - the index unit's chunk fetch (``u_idx.u_chunks.cand_group_q`` into ``cand_count_q``)
-     - ``make synth SYNTH_TOP=cur_build_train_default``
+     - ``make synth``
    * - Reduced inference
      - 606,276
      - 129,581
      - met with 21 ps to spare
      - the offsets reader's element select into its subtraction (``u_idx.u_offs.u_data.read_ptr_q`` into ``c1_low_q``)
-     - ``make synth SYNTH_TOP=cur_build_reduced``
+     - ``make pnr``, or ``make synth SYNTH_TOP=cur_build_reduced`` alone
    * - Reduced training
      - 1,184,537
      - 260,589
      - met with 26 ps to spare
      - the weight reader's address stage (``u_idx.u_weight_burst.s1_q`` into ``s2_low_q``)
-     - ``make synth SYNTH_TOP=cur_build_train_reduced``
+     - ``make pnr``, or ``make synth SYNTH_TOP=cur_build_train_reduced`` alone
 
-No synthesis warning is reported. The runs took 8 and 10 minutes for the default builds and
-under 4 minutes for the reduced builds at 3 or 4 threads, and the default training build peaked
-at 10 GB of memory.
+No synthesis warning is reported. The plain ``make synth`` of both default builds took 22
+minutes on 8 threads, the reduced builds take under 4 minutes each at 3 threads, and the default
+training build peaked at 10 GB of memory.
 
 The estimate moves by tens of picoseconds with changes elsewhere in the netlist. In the release
 before, the default inference build missed by 71 ps in the index unit's chunk fetch and the
@@ -176,8 +176,8 @@ ordered sum of squares (``train_update_sum``), the read and write control
 (``train_update_read``, ``train_update_write``), the hazard table (``train_update_hazard``), the
 row read queue of 128 reads (``train_update_rows``) and the job control (``train_update_job``,
 ``cur_update_ctl_job``), which holds the issue pipeline, releases, errors and completion. The
-row path (``cur_update_row``) has 189,182 cells (``make pnr-synth PNR_BUILD=train_reduced
-PNR_UNIT=train_update_row``), so its control (``train_update_row_ctl``, 53,470 cells) and its
+row path (``cur_update_row``) has 189,532 cells (``make pnr-synth PNR_UNIT=train_update_row``),
+so its control (``train_update_row_ctl``, 53,619 cells) and its
 sixteen lanes, as two halves of eight (``train_update_lanes``, 70,436 cells), are laid out
 apart.
 
@@ -302,8 +302,10 @@ added to a top outside every unit would not be laid out. It takes the proof's ve
 equivalence checker's exit code, and reads neither the findings of the reference step nor its
 list of modules kept as boxes.
 
-Every unit of both builds was laid out again with the reset timed. It has every net routed, no
-router DRC violation and no negative slack, and its routed netlist is proved equal to its RTL.
+The tables come from one run of ``make synth`` and then ``make pnr`` on a clean checkout of this
+tree, on 8 cores, which took 22 and 44 minutes, and ``make pnr`` passed. Every unit of both
+builds has every net routed, no router DRC violation, no negative slack and no gap in its
+constraints, and its routed netlist is proved equal to its RTL.
 
 The reduced inference build (``make pnr-report``):
 
@@ -312,7 +314,7 @@ The reduced inference build (``make pnr-report``):
 
    ``glue``, "11 / 2 / 0", 0.0%, +1022.8 / +68.1, +1022.8 / +31.5, "none, only the synchronizer's clears", pass
    ``regs``, "27,001 / 4,485 / 0", 12.3%, +407.1 / +4.0, +744.2 / +21.1, "+1042.2 / +31.3, +1251.5 / +32.4", pass
-``idx``, "182,432 / 30,772 / 97", 22.3%, +30.6 / +69.0, +603.3 / +16.9, "+240.2 / +208.2, +860.8 / +114.5", pass
+   ``idx``, "182,432 / 30,772 / 97", 22.3%, +30.6 / +69.0, +603.3 / +16.9, "+240.2 / +208.2, +860.8 / +114.5", pass
    ``split``, "12,551 / 2,059 / 2", 8.1%, +162.5 / +33.4, +713.2 / +24.6, "+964.3 / +101.7, +1189.8 / +90.1", pass
    ``gather``, "25,701 / 5,377 / 0", 13.1%, +184.7 / +58.1, +871.6 / +30.9, "+1239.5 / +67.9, +1334.9 / +52.7", pass
    ``rob``, "56,842 / 11,373 / 8", 53.4%, +151.8 / +71.3, +658.6 / +15.7, "+668.7 / +204.4, +1048.8 / +123.5", pass
@@ -322,10 +324,11 @@ The reduced inference build (``make pnr-report``):
    ``merge``, "57,050 / 9,528 / 30", 51.4%, +170.2 / +44.9, +802.5 / +10.7, "+599.7 / +269.6, +1021.8 / +146.9", pass
    ``post``, "53,943 / 6,257 / 9", 27.9%, +116.9 / +37.6, +821.1 / +25.0, "+629.4 / +170.9, +1037.5 / +114.0", pass
    ``out_stream``, "5,731 / 722 / 0", 2.2%, +907.3 / +48.3, +979.5 / +41.4, "+1391.6 / +55.1, +1406.5 / +52.5", pass
+   ``core_merge``, "1,253 / 0 / 0", 0.4%, +604.1 / +152.4, +829.3 / +118.5, "none, no flops", pass
 
 The reduced training build (``make pnr-report PNR_BUILD=train_reduced``) also holds the units
-``glue``, ``split``, ``gather``, ``rob``, ``cache``, ``unpack``, ``reduce``, ``merge`` and
-``post``, with the figures of the table above. Its other units:
+``glue``, ``split``, ``gather``, ``rob``, ``cache``, ``unpack``, ``reduce``, ``merge``, ``post``
+and ``core_merge``, with the figures of the table above. Its other units:
 
 .. csv-table::
    :header: Unit, Cells / flops / macros, Utilization, WC setup / hold (ps), BC setup / hold (ps), "Recovery / removal, WC and BC (ps)", Equivalence
@@ -344,16 +347,16 @@ The reduced training build (``make pnr-report PNR_BUILD=train_reduced``) also ho
    ``train_update_hazard``, "25,842 / 5,267 / 3", 53.9%, +342.9 / +45.9, +793.1 / +10.8, "+880.5 / +63.4, +1160.3 / +55.5", pass
    ``train_update_rows``, "3,164 / 598 / 3", 53.3%, +756.0 / +20.9, +1075.9 / +21.5, "+1267.6 / +146.8, +1342.3 / +105.5", pass
    ``train_update_job``, "25,505 / 3,866 / 6", 10.6%, +170.7 / +16.2, +655.5 / +15.6, "+1063.0 / +111.3, +1246.1 / +86.8", pass
-   ``train_core_merge``, "1,253 / 0 / 0", 0.4%, +604.1 / +152.4, +829.3 / +118.5, "none, no flops", pass
 
 The worst removal slack is +31.3 ps, at the register block's descriptor registers at WC, and the
 worst recovery slack is +240.2 ps, in the index unit. In the reorder buffer the path from
 ``rst_ni`` to the row port's R ready (``r_ready``) is the worst BC setup path of the unit, at
 +658.6 ps. The register block's WC hold slack of +4.0 ps is on a path from the descriptor input
 (``desc_beat_i``) into its descriptor registers. Every unit took under seven minutes for ``make
-pnr-unit PNR_THREADS=3`` (synthesis, layout and proof), and no step used more than 3.2 GB.
+pnr-unit PNR_THREADS=3`` (synthesis, layout and proof), and no step of the flow used more than
+3.2 GB.
 
-The units' cells in the two tables add up to 709,602 against the 606,276 cells of the whole
+The units' cells in the two tables add up to 710,855 against the 606,276 cells of the whole
 reduced inference build after synthesis, and to 1,294,326 against 1,184,537 for the reduced
 training build. The build holds two unpack units, two reducers and
 two halves of the row path's lanes where the table lists one of each, and layout adds buffers
@@ -374,9 +377,8 @@ and their layouts meet it: the Adagrad control by 18 ps, inside the FP adder of 
 the update unit's job control by 4 ps, in the add of the table base to the high half of the
 row address, and
 the unpack unit by 1 ps, from a lane's operand register into its dequantizing multiplier. The
-whole row path, whose control and lanes are laid out apart, was last estimated at 16 ps short by
-``make pnr-synth PNR_BUILD=train_reduced PNR_UNIT=train_update_row`` before the FP8 formats, and
-that run was not repeated after the row path control changed in this release.
+whole row path, whose control and lanes are laid out apart, meets it with 12 ps to spare
+(``make pnr-synth PNR_UNIT=train_update_row``).
 
 The write port's wrapper brings out the port's snoop handshake. With the snoop acknowledge left
 open, synthesis removes the payload register file, and the equivalence check then finds the
@@ -481,9 +483,9 @@ update unit's gradient loader (BC hold +4.6 ps) and the training index unit (WC 
 after its hold margin of 20 ps).
 
 Every shipped build of default and reduced size meets the clock in synthesis by 7 to 26 ps (see
-Synthesis), a margin that moves with unrelated changes. The Adagrad control and the whole row path miss
-their unit estimates in the FP adder and multiplier that every unit shares. A faster adder and multiplier would cost the default inference build 88 ps in an unpack
-unit's weight multiplier.
+Synthesis), a margin that moves with unrelated changes. The Adagrad control misses its unit
+estimate in the FP adder that every unit shares. A faster adder and multiplier would cost the
+default inference build 88 ps in an unpack unit's weight multiplier.
 
 A build with a cache adds four cycles to the idle latency even while the cache is disabled
 (``target_idle_latency`` reads 32 cycles, against 28 in release 1.0, which had no cache, and

@@ -174,8 +174,8 @@ times and backward rates in Verification.
 | Deliberate test bugs of `dv/mutants/planted.tsv`, outside CI | no target | 14 of 14 killed, each by the test named in its row | `make planted` |
 | Mutants of `dv/mutants/mutants.tsv` | no survivor, at most two waived | 56 killed, 2 proved equivalent, 2 waived, 0 survived, 0 with no verdict, of 60 rows | `make mutants` |
 | Run time of `.ci/run` on a fresh clone with an empty `HOME` | about 30 min, and within 70 min on 2 cores | 41 min 17 s on 2 cores with no other heavy work running (4,797 s of processor time); 175 passed, 0 failed | `taskset -c 0,1 /usr/bin/time -v bash .ci/run` |
-| Synthesis at 575 MHz, the four shipped builds of default and reduced size | the stated clock met | met: default inference with 7 ps to spare, default training 12 ps, reduced inference 21 ps, reduced training 26 ps | `make synth`, `make synth SYNTH_TOP=cur_build_<build>` |
-| Layout at 575 MHz unit by unit, both reduced builds, both corners, routed netlists equal to their RTL | every net routed, no router DRC violation, no negative slack, every proof complete | every unit of both builds routed with no violation and no negative setup, hold, recovery or removal slack, with the synchronized reset timed as an input (worst WC setup +7.2 ps in `train_idx`, worst removal +31.3 ps in `regs`), and every routed netlist proved equal to its RTL; `make pnr-report` passes on both builds | `make pnr`, `make pnr PNR_BUILD=train_reduced`, `make pnr-report` |
+| Synthesis at 575 MHz, the four shipped builds of default and reduced size | the stated clock met | met: default inference with 7 ps to spare, default training 12 ps, reduced inference 21 ps, reduced training 26 ps | `make synth` (default builds), `make pnr` (reduced builds) |
+| Layout at 575 MHz unit by unit, both reduced builds, both corners, routed netlists equal to their RTL | every net routed, no router DRC violation, no negative slack, every proof complete | every unit of both builds routed with no violation and no negative setup, hold, recovery or removal slack, with the synchronized reset timed as an input (worst WC setup +7.2 ps in `train_idx`, worst removal +31.3 ps in `regs`), and every routed netlist proved equal to its RTL; a plain `make synth` and then `make pnr` on a clean checkout passed, in 22 and 44 minutes on 8 cores | `make pnr` |
 | Gate-level run from X of the synthesized reduced builds | the tests pass, every control output known after reset | pass: `gls_forward` (3,634 cycles) and `gls_cache` (1,664 cycles) on the reduced inference build, `gls_train` (6,302 cycles) on the reduced training build, no X on any control output after reset | `make signoff-gls` |
 | Equivalence of netlist and RTL | each netlist proved equal to its RTL | every routed unit netlist of both reduced builds proved, the whole builds not proved | `make pnr`, `make signoff` |
 
@@ -207,7 +207,6 @@ These checks fail or are missing:
 - No test times the stop after a backward row or state write error. The specification's bound for it (Errors, Backward errors) was worked out from the RTL's path from the write response to the halt, and it was not measured in a test. The same holds for the limit of 128 outstanding writes (Ports, Training write port), which the cycle bounds under Errors assume.
 - `train_write_stop` holds builds with a cache to 32 cycles from the failed row's last write response, looser than the specification's bound, which counts from the end of that burst's snoop, because the snoop is not visible at the ports.
 - The late index and weight read tests (`late_indices_*`, `late_weights_*`) passed before the index unit's repair as well, so they show no failure of those readers, and no case was built in which an abort reaches a job before any of its chunks is granted.
-- The whole row path's synthesis estimate (`make pnr-synth PNR_BUILD=train_reduced PNR_UNIT=train_update_row`) was not repeated after its control changed in this release.
 
 These features of the requirements' later work are not built yet:
 
@@ -215,9 +214,9 @@ These features of the requirements' later work are not built yet:
 
 These are limits of the design:
 
-- Every shipped build of default and reduced size meets the clock in synthesis by only 7 to 26 ps (`make synth`, `make synth SYNTH_TOP=cur_build_<build>`), a margin that moves by tens of picoseconds with unrelated changes. The two paths that missed in the release before (the index unit's chunk fetch and an unpack unit's line buffer) were not changed.
+- Every shipped build of default and reduced size meets the clock in synthesis by only 7 to 26 ps (`make synth`, `make pnr`), a margin that moves by tens of picoseconds with unrelated changes. The two paths that missed in the release before (the index unit's chunk fetch and an unpack unit's line buffer) were not changed.
 
-- The Adagrad control and the whole row path miss their unit estimates by 18 ps and 16 ps, in the FP adder and multiplier that every unit shares. Their layouts meet the clock, and faster FP units cost the default inference build 88 ps.
+- The Adagrad control misses its unit estimate by 18 ps, in the FP adder that every unit shares. Its layout meets the clock, and faster FP units cost the default inference build 88 ps.
 - The layouts with the thinnest margins are the register block (WC hold +4.0 ps), the update unit's gradient loader (BC hold +4.6 ps) and the training index unit (WC setup +7.2 ps, after its hold margin of 20 ps), because each unit is timed alone with port budgets on every port. The row path's control meets WC setup (+61.8 ps) only with 40 ps of setup margin kept through its hold repair.
 - A build with a cache adds four cycles to the idle latency (32 against 28 cycles), even with the cache disabled, because every read and beat passes the cache's registers.
 - The cache's RREADY at a row port depends combinationally on RVALID and RID, through a 256-way select of flops. AXI allows it, and synthesis and the cache unit's layout met it within the port budgets, but it leaves a combinational path from the memory side's RID to its RREADY that the system around the block must time.
