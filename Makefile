@@ -228,7 +228,6 @@ $(PNR_UNIT_JOBS): pnr-unit-%:
 
 $(PNR_WHOLE_JOBS): pnr-whole-%:
 	@echo "pnr: synthesis of cur_build_$*, log in $(BUILD)/syn/cur_build_$*/synth.log"
-	@rm -f $(BUILD)/syn/cur_build_$*/summary.txt
 	@$(MAKE) --no-print-directory synth-top SYNTH_TOP=cur_build_$* SYNTH_THREADS=$(PNR_THREADS) \
 	  > /dev/null 2>&1; status=$$?; \
 	  sed 's/^/cur_build_$*: /' $(BUILD)/syn/cur_build_$*/summary.txt; \
@@ -237,7 +236,7 @@ $(PNR_WHOLE_JOBS): pnr-whole-%:
 
 # Clear the unit's last results first, so that the report never reads a run that failed early
 pnr-unit:
-	@rm -rf $(PNR_OUT)/reports $(PNR_OUT)/$(PNR_TOP)_routed.v $(PNR_OUT)/$(PNR_TOP)_routed.def $(PNR_SIGNOFF)
+	@rm -rf $(PNR_OUT)/reports $(PNR_OUT)/$(PNR_TOP)_routed.v $(PNR_OUT)/$(PNR_TOP)_routed.def
 	@$(MAKE) --no-print-directory pnr-synth
 	@$(MAKE) --no-print-directory pnr-layout
 	@$(MAKE) --no-print-directory pnr-eq

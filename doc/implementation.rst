@@ -291,8 +291,9 @@ unit's routed netlist, which must be the flow's final netlist. A negative slack 
 -0.00 fails, and so does a slack of a microsecond or more, which means that no path was timed.
 
 ``make pnr-report`` reads the last run of every unit of ``PNR_BUILD``, prints one row a unit and
-fails unless every unit passes. ``make pnr-unit`` deletes the unit's reports, routed netlist and
-proof before it starts, so that a run that fails early leaves nothing to pass. A summary without
+fails unless every unit passes. ``make pnr-unit`` deletes the unit's reports and routed netlist
+before it starts, and its layout step the last proof, so that a run that fails early leaves
+nothing to pass. A summary without
 recovery or removal figures fails the unit. Slack is the worst of the unit at each corner, in
 ps, and utilization is the share of the core that cells and macros take. The worst recovery and
 removal paths of each corner, and the paths from ``rst_ni`` to outputs, are written to
