@@ -304,7 +304,9 @@ equivalence checker's exit code, and reads neither the findings of the reference
 list of modules kept as boxes.
 
 The tables come from one run of ``make synth`` and then ``make pnr`` on a clean checkout of this
-tree, on 8 cores, which took 22 and 44 minutes, and ``make pnr`` passed. Every unit of both
+tree, on 8 cores, which took 22 and 44 minutes, and ``make pnr`` passed. No unit was laid out
+again after the last change to the Makefile, which only left out two deletions of files that a
+later step deletes as well. Every unit of both
 builds has every net routed, no router DRC violation, no negative slack and no gap in its
 constraints, and its routed netlist is proved equal to its RTL.
 
