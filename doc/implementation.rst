@@ -4,9 +4,10 @@ Implementation
 
 Every shipped build is a top in ``syn/builds`` (``cur_build_<build>``) that sets the
 configuration struct of the block, and each is implemented on ASAP7 for a clock of 1,739 ps
-(575 MHz). You synthesize the two full-size builds whole with ``make synth``, lay out the two
+(575 MHz). You synthesize the two default builds whole with ``make synth``, lay out the two
 reduced builds one unit at a time with ``make pnr``, and check a netlist against its RTL with
-``make signoff``. None of these runs in CI. The tools that run each step, and their versions, are listed in Tools.
+``make signoff``. None of these runs in CI. The tools that run each step, and their versions,
+are listed in Tools.
 
 Synthesis
 =========
@@ -17,8 +18,8 @@ layout, which covers the wires, the clock tree and the port buffers. ``SYNTH_TOP
 single build instead (``make synth SYNTH_TOP=cur_build_reduced``), and ``make pnr`` synthesizes
 the two reduced builds in the same way. The run fails where an estimate misses the clock, but it
 still writes each netlist and a summary of cells, registers and slack (``summary.txt``) to
-``build/syn/<top>/``. Set ``SYNTH_STAGES`` to a folder to keep the
-inner stages of synthesis, which the equivalence check takes as hints (see Netlist sign-off).
+``build/syn/<top>/``. Set ``SYNTH_STAGES`` to a folder to keep the inner stages of synthesis,
+which the equivalence check takes as hints (see Netlist sign-off).
 
 .. list-table::
    :header-rows: 1
@@ -54,9 +55,9 @@ inner stages of synthesis, which the equivalence check takes as hints (see Netli
      - the weight reader's address stage (``u_idx.u_weight_burst.s1_q`` into ``s2_low_q``)
      - ``make pnr``, or ``make synth SYNTH_TOP=cur_build_train_reduced`` alone
 
-No synthesis warning is reported. The plain ``make synth`` of both default builds took 22
-minutes on 8 threads, the reduced builds take under 4 minutes each at 3 threads, and the default
-training build peaked at 10 GB of memory.
+The plain ``make synth`` of both default builds took 22 minutes on 8 threads. In earlier runs
+the reduced builds took under 4 minutes each at 3 or 4 threads, and the default training build
+peaked at 10 GB of memory.
 
 The estimate moves by tens of picoseconds with changes elsewhere in the netlist. In the release
 before, the default inference build missed by 71 ps in the index unit's chunk fetch and the
@@ -128,7 +129,7 @@ this release.
 Layout
 ======
 
-The full-size builds hold 2.5 and 3.1 million cells and are only synthesized. Layout takes the
+The default builds hold 2.5 and 3.1 million cells and are only synthesized. Layout takes the
 reduced builds (one port, two reducers, eight lanes), which still hold 0.6 and 1.2 million cells,
 so ``make pnr`` lays them out unit by unit. It lays out every unit of both reduced builds, the
 units that the two builds share only once, and runs two jobs at a time (``PNR_JOBS``), each on
@@ -137,10 +138,9 @@ its build, places and routes it with the OpenROAD flow scripts, and proves the r
 equal to the unit's RTL. Before the units it synthesizes each whole reduced build, as ``make
 synth`` does, for the report. A unit or build that fails stops none of the others, and the run
 ends with the layout report of each build and fails unless both pass. ``PNR_BUILD`` names a
-single build. The layout reads one
-configuration (``syn/pnr/config.mk``) and the constraints of synthesis
-(``syn/constraints.sdc``), and both keep to OpenROAD's own commands and variables. The make
-variables that choose the unit, the threads and the output folder are described in Tools,
+single build. The layout reads one configuration (``syn/pnr/config.mk``) and the constraints of
+synthesis (``syn/constraints.sdc``), and both keep to OpenROAD's own commands and variables. The
+make variables that choose the unit, the threads and the output folder are described in Tools,
 Layout.
 
 ::
@@ -183,7 +183,7 @@ apart.
 
 The training build shares ``glue``, ``split``, ``gather``, ``rob``, ``cache``, ``unpack``,
 ``reduce``, ``merge`` and ``post`` with the inference build, because these modules do not read
-the training flag of the configuration. Apart from the cache, whose netlists were not compared,
+the training flag of the configuration, and ``core_merge``, whose wrapper sets none. Apart from the cache, whose netlists were not compared,
 their netlists from training wrappers are the same gate for gate as those of the inference
 wrappers. The index unit of the training build (``train_idx``) adds the backward index stream.
 
@@ -214,7 +214,8 @@ through the synchronizer, so these two checks have no clock to be timed against.
 synchronizer's output is timed as any flop, into every clear of the build and, in ``glue``, into
 the ``rst_no`` output. The constraints find the synchronizer's flops by name and stop with an
 error where a build or ``glue`` lacks them, or where another unit holds them. Synthesis only
-warns of a constraint that it cannot run, and the layout's synthesis step fails on that warning.
+warns of a constraint that it cannot run, and ``make synth`` and every synthesis under ``make
+pnr`` fail on that warning.
 
 Every array over 4,096 bits is a macro behind the RAM wrappers. Without the hot-row cache the
 reduced inference build holds 20 ``fakeram7_256x256``, 125 ``fakeregfile_128x64`` and 9
@@ -293,9 +294,8 @@ unit's routed netlist, which must be the flow's final netlist. A negative slack 
 ``make pnr-report`` reads the last run of every unit of ``PNR_BUILD``, prints one row a unit and
 fails unless every unit passes. ``make pnr-unit`` deletes the unit's reports and routed netlist
 before it starts, and its layout step the last proof, so that a run that fails early leaves
-nothing to pass. A summary without
-recovery or removal figures fails the unit. Slack is the worst of the unit at each corner, in
-ps, and utilization is the share of the core that cells and macros take. The worst recovery and
+nothing to pass. A summary without recovery or removal figures fails the unit. Slack is the
+worst of the unit at each corner, in ps, and utilization is the share of the core that cells and macros take. The worst recovery and
 removal paths of each corner, and the paths from ``rst_ni`` to outputs, are written to
 ``6_reset_checks.rpt`` among the unit's reports. The report does not check that its runs were
 made from the present RTL, and the unit lists in the Makefile are kept by hand, so a module
@@ -303,12 +303,11 @@ added to a top outside every unit would not be laid out. It takes the proof's ve
 equivalence checker's exit code, and reads neither the findings of the reference step nor its
 list of modules kept as boxes.
 
-The tables come from one run of ``make synth`` and then ``make pnr`` on a clean checkout of this
-tree, on 8 cores, which took 22 and 44 minutes, and ``make pnr`` passed. No unit was laid out
-again after the last change to the Makefile, which only left out two deletions of files that a
-later step deletes as well. Every unit of both
-builds has every net routed, no router DRC violation, no negative slack and no gap in its
-constraints, and its routed netlist is proved equal to its RTL.
+The tables come from one run of ``make synth`` and then ``make pnr`` on a clean checkout, on 8
+cores, which took 22 and 44 minutes, and ``make pnr`` passed. The Makefile has since changed only
+to drop two deletions that a later step repeats, and the units were not laid out again. Every
+unit of both builds has every net routed, no router DRC violation, no negative slack and no gap
+in its constraints, and its routed netlist is proved equal to its RTL.
 
 The reduced inference build (``make pnr-report``):
 
@@ -355,9 +354,9 @@ The worst removal slack is +31.3 ps, at the register block's descriptor register
 worst recovery slack is +240.2 ps, in the index unit. In the reorder buffer the path from
 ``rst_ni`` to the row port's R ready (``r_ready``) is the worst BC setup path of the unit, at
 +658.6 ps. The register block's WC hold slack of +4.0 ps is on a path from the descriptor input
-(``desc_beat_i``) into its descriptor registers. Every unit took under seven minutes for ``make
-pnr-unit PNR_THREADS=3`` (synthesis, layout and proof), and no step of the flow used more than
-3.2 GB.
+(``desc_beat_i``) into its descriptor registers. In earlier runs every unit took under seven
+minutes for ``make pnr-unit PNR_THREADS=3`` (synthesis, layout and proof), and in this one no
+step of the flow used more than 3.2 GB.
 
 The units' cells in the two tables add up to 710,855 against the 606,276 cells of the whole
 reduced inference build after synthesis, and to 1,294,326 against 1,184,537 for the reduced
@@ -378,8 +377,7 @@ registers' reset values. Both proofs now take under 30 s.
 Synthesis for layout estimates that three of the units above miss the clock under its derate,
 and their layouts meet it: the Adagrad control by 18 ps, inside the FP adder of its state update,
 the update unit's job control by 4 ps, in the add of the table base to the high half of the
-row address, and
-the unpack unit by 1 ps, from a lane's operand register into its dequantizing multiplier. The
+row address, and the unpack unit by 1 ps, from a lane's operand register into its dequantizing multiplier. The
 whole row path, whose control and lanes are laid out apart, meets it with 12 ps to spare
 (``make pnr-synth PNR_UNIT=train_update_row``).
 
@@ -486,9 +484,11 @@ update unit's gradient loader (BC hold +4.6 ps) and the training index unit (WC 
 after its hold margin of 20 ps).
 
 Every shipped build of default and reduced size meets the clock in synthesis by 7 to 26 ps (see
-Synthesis), a margin that moves with unrelated changes. The Adagrad control misses its unit
-estimate in the FP adder that every unit shares. A faster adder and multiplier would cost the
-default inference build 88 ps in an unpack unit's weight multiplier.
+Synthesis), a margin that moves with unrelated changes. Three units miss their estimates under
+the layout derate (the Adagrad control by 18 ps in the FP adder that every unit shares, the job
+control by 4 ps and the unpack unit by 1 ps in its multiplier), and their layouts meet the clock.
+A faster adder and multiplier would cost the default inference build 88 ps in an unpack unit's
+weight multiplier.
 
 A build with a cache adds four cycles to the idle latency even while the cache is disabled
 (``target_idle_latency`` reads 32 cycles, against 28 in release 1.0, which had no cache, and
@@ -498,7 +498,7 @@ because every read and beat passes the cache's registers.
 A miss goes to memory at its first line that is not valid, while the lookup of its later lines
 goes on. The cache holds RREADY low for a beat of such a read until its lookup ends, taking the
 beat's ID straight from the port through a 256-way select of flops. That path from the port's
-RID to its RREADY meets the port budgets in the cache unit's layout (WC setup +273.6 ps for the
+RID to its RREADY meets the port budgets in the cache unit's layout (WC setup +271.6 ps for the
 unit) and in the synthesis of the whole builds. AXI allows it, but inside a chip it leaves a
 combinational path from the memory side's RID to its RREADY, which the system around the block
 must time.

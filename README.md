@@ -97,18 +97,17 @@ make mutants  # the one-line RTL faults of dv/mutants/mutants.tsv, each on a cop
 make planted  # deliberate test bugs of dv/mutants/planted.tsv, each on a copy (outside CI)
 make synth    # synthesis of the default inference and training builds at the stated clock (outside CI)
 make signoff  # equivalence and gate-level run of one netlist (outside CI)
-make pnr      # layout and equivalence of every unit of both reduced builds (outside CI)
+make pnr      # synthesis of both reduced builds, layout and equivalence of their units (outside CI)
 make deep-bag # one bag of 2^24 indices through the merge unit testbench (outside CI)
 make deep-bag-top # one bag of 2^24 indices at C = 4,096 through the smallest build (outside CI)
 make model    # Murphi ordering models (outside CI)
 ```
 
-The full-size builds hold 2.5 and 3.1 million cells, so `make synth` synthesizes and times them
-whole and nothing lays them out. `make pnr` lays out the reduced builds (one port, two reducers,
-eight lanes), and since these still hold 0.6 and 1.2 million cells, it takes them unit by unit:
-every unit of both builds, each from its wrapper in `syn/units`, with one configuration and one
-constraints file. It also synthesizes each whole reduced build for its report (Implementation,
-Layout).
+`make synth` synthesizes and times the two default builds whole, and nothing lays them out.
+`make pnr` lays out the two reduced builds (one port, two reducers, eight lanes) one unit at a
+time, each unit from its wrapper in `syn/units` with one configuration and one constraints file,
+because even these builds hold far more than 40,000 cells. It also synthesizes each whole reduced
+build for its report (Implementation, Layout).
 
 `.ci/run` installs the Python packages into `build/venv`, runs lint, elab, test, formal,
 coverage and mutants side by side, and ends with a line `N passed, N failed`. Tests listed in
@@ -175,7 +174,7 @@ times and backward rates in Verification.
 | Mutants of `dv/mutants/mutants.tsv` | no survivor, at most two waived | 56 killed, 2 proved equivalent, 2 waived, 0 survived, 0 with no verdict, of 60 rows | `make mutants` |
 | Run time of `.ci/run` on a fresh clone with an empty `HOME` | about 30 min, and within 70 min on 2 cores | 41 min 17 s on 2 cores with no other heavy work running (4,797 s of processor time); 175 passed, 0 failed | `taskset -c 0,1 /usr/bin/time -v bash .ci/run` |
 | Synthesis at 575 MHz, the four shipped builds of default and reduced size | the stated clock met | met: default inference with 7 ps to spare, default training 12 ps, reduced inference 21 ps, reduced training 26 ps | `make synth` (default builds), `make pnr` (reduced builds) |
-| Layout at 575 MHz unit by unit, both reduced builds, both corners, routed netlists equal to their RTL | every net routed, no router DRC violation, no negative slack, every proof complete | every unit of both builds routed with no violation and no negative setup, hold, recovery or removal slack, with the synchronized reset timed as an input (worst WC setup +7.2 ps in `train_idx`, worst removal +31.3 ps in `regs`), and every routed netlist proved equal to its RTL; a plain `make synth` and then `make pnr` on a clean checkout passed, in 22 and 44 minutes on 8 cores | `make pnr` |
+| Layout at 575 MHz unit by unit, both reduced builds, both corners, routed netlists equal to their RTL | every net routed, no router DRC violation, no negative slack, every proof complete | every unit of both builds routed with no violation and no negative setup, hold, recovery or removal slack, with the synchronized reset timed as an input (worst WC setup +7.2 ps in `train_idx`, worst removal +31.3 ps in `regs`), and every routed netlist proved equal to its RTL. A plain `make synth` and then `make pnr` on a clean checkout passed in 22 and 44 minutes on 8 cores, before the last Makefile change, which only dropped two repeated deletions | `make pnr` |
 | Gate-level run from X of the synthesized reduced builds | the tests pass, every control output known after reset | pass: `gls_forward` (3,634 cycles) and `gls_cache` (1,664 cycles) on the reduced inference build, `gls_train` (6,302 cycles) on the reduced training build, no X on any control output after reset | `make signoff-gls` |
 | Equivalence of netlist and RTL | each netlist proved equal to its RTL | every routed unit netlist of both reduced builds proved, the whole builds not proved | `make pnr`, `make signoff` |
 
@@ -215,8 +214,7 @@ These features of the requirements' later work are not built yet:
 These are limits of the design:
 
 - Every shipped build of default and reduced size meets the clock in synthesis by only 7 to 26 ps (`make synth`, `make pnr`), a margin that moves by tens of picoseconds with unrelated changes. The two paths that missed in the release before (the index unit's chunk fetch and an unpack unit's line buffer) were not changed.
-
-- The Adagrad control misses its unit estimate by 18 ps, in the FP adder that every unit shares. Its layout meets the clock, and faster FP units cost the default inference build 88 ps.
+- Three units miss their estimates under the layout derate (the Adagrad control by 18 ps in the FP adder that every unit shares, the job control by 4 ps and the unpack unit by 1 ps in its multiplier), and their layouts meet the clock. A faster adder and multiplier would cost the default inference build 88 ps.
 - The layouts with the thinnest margins are the register block (WC hold +4.0 ps), the update unit's gradient loader (BC hold +4.6 ps) and the training index unit (WC setup +7.2 ps, after its hold margin of 20 ps), because each unit is timed alone with port budgets on every port. The row path's control meets WC setup (+61.8 ps) only with 40 ps of setup margin kept through its hold repair.
 - A build with a cache adds four cycles to the idle latency (32 against 28 cycles), even with the cache disabled, because every read and beat passes the cache's registers.
 - The cache's RREADY at a row port depends combinationally on RVALID and RID, through a 256-way select of flops. AXI allows it, and synthesis and the cache unit's layout met it within the port budgets, but it leaves a combinational path from the memory side's RID to its RREADY that the system around the block must time.
