@@ -307,24 +307,25 @@ The run of the table was made on a fresh clone with an empty ``HOME``, pinned to
 ``taskset -c 0,1 /usr/bin/time -v bash .ci/run``, with no other heavy work on the machine. Each
 stage's wall time and processor time are the figures that CI prints for it. The stages ran in
 this order: coverage and formal from the start, mutants after coverage, lint after formal, elab
-after mutants, and the tests on one job after lint and on two after elab.
+after mutants, and the tests on one job after elab and on two after lint.
 
 .. csv-table::
    :header: Stage, Wall time, Processor time
 
-   coverage, 801 s, 886 s
-   formal, "1,128 s", "1,041 s"
-   mutants, 465 s, 335 s
-   lint, 166 s, 157 s
-   elab, 20 s, 20 s
-   test, "1,181 s", "2,348 s in 298 runs"
-   Whole run, 41 min 17 s, "4,797 s (4,625 s user, 172 s system), 175 passed, 0 failed"
+   coverage, "1,009 s", "1,144 s"
+   formal, "1,585 s", "1,452 s"
+   mutants, 766 s, 464 s
+   lint, 226 s, 216 s
+   elab, 34 s, 34 s
+   test, "1,871 s", "3,648 s in 298 runs"
+   Whole run, 61 min 34 s, "7,059 s (6,840 s user, 219 s system), 175 passed, 0 failed"
 
-Every stage took 1.2 to 1.6 times the processor time of the release before's two-core run on
-this kind of machine, formal and lint among them, which no change of this release touches, and
-the test stage 1.7 times, with 47 more runs. How much of the test stage's growth comes from the
-testbench's new port monitors (``tb_stop_watch``, ``tb_job_reads``), which look at every
-handshake of row port 0, the write port and the index port in every run, was not measured.
+The run before it, on a tree that differed only in the layout scripts and documents and in
+which unit wrapper one lint run reads, took 41 min 17 s and 4,797 s of processor time. In this
+run every stage took 1.3 to 1.7 times the processor time of that run, the formal stage 1.39
+times, although none of its inputs changed. Most of the growth therefore lies with the machine
+rather than the tree, and its cause was not found. The run stays within the 70 minutes, with
+8 minutes to spare.
 
 Coverage
 ========

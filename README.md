@@ -172,7 +172,7 @@ times and backward rates in Verification.
 | Formal proofs, bounded | pass, with each depth stated | 25 of 25 tasks passed at depths of 9 to 20 cycles, 972 s of processor time | `make formal` |
 | Deliberate test bugs of `dv/mutants/planted.tsv`, outside CI | no target | 14 of 14 killed, each by the test named in its row | `make planted` |
 | Mutants of `dv/mutants/mutants.tsv` | no survivor, at most two waived | 56 killed, 2 proved equivalent, 2 waived, 0 survived, 0 with no verdict, of 60 rows | `make mutants` |
-| Run time of `.ci/run` on a fresh clone with an empty `HOME` | about 30 min, and within 70 min on 2 cores | 41 min 17 s on 2 cores with no other heavy work running (4,797 s of processor time); 175 passed, 0 failed | `taskset -c 0,1 /usr/bin/time -v bash .ci/run` |
+| Run time of `.ci/run` on a fresh clone with an empty `HOME` | about 30 min, and within 70 min on 2 cores | 61 min 34 s on 2 cores with no other heavy work running (7,059 s of processor time), against 41 min 17 s in the run before on a tree with the same RTL and tests; 175 passed, 0 failed | `taskset -c 0,1 /usr/bin/time -v bash .ci/run` |
 | Synthesis at 575 MHz, the four shipped builds of default and reduced size | the stated clock met | met: default inference with 7 ps to spare, default training 12 ps, reduced inference 21 ps, reduced training 26 ps | `make synth` (default builds), `make pnr` (reduced builds) |
 | Layout at 575 MHz unit by unit, both reduced builds, both corners, routed netlists equal to their RTL | every net routed, no router DRC violation, no negative slack, every proof complete | every unit of both builds routed with no violation and no negative setup, hold, recovery or removal slack, with the synchronized reset timed as an input (worst WC setup +7.2 ps in `train_idx`, worst removal +31.3 ps in `regs`), and every routed netlist proved equal to its RTL. A plain `make synth` and then `make pnr` on a clean checkout passed in 22 and 44 minutes on 8 cores, before the last Makefile change, which only dropped two repeated deletions | `make pnr` |
 | Gate-level run from X of the synthesized reduced builds | the tests pass, every control output known after reset | pass: `gls_forward` (3,634 cycles) and `gls_cache` (1,664 cycles) on the reduced inference build, `gls_train` (6,302 cycles) on the reduced training build, no X on any control output after reset | `make signoff-gls` |
@@ -194,7 +194,7 @@ These tests are listed in `dv/tests/known_issues.txt`, so they run and report bu
 
 These checks fail or are missing:
 
-- The CI run took 41 min 17 s on two cores, within the 70 minutes asked but above the half hour aimed at, with every stage at 1.2 to 1.6 times its processor time of the release before and the test stage at 1.7 times (Verification, Continuous integration).
+- The CI run took 61 min 34 s on two cores, within the 70 minutes asked but above the half hour aimed at. Every stage took 1.3 to 1.7 times its processor time of the run before, 41 min 17 s on a tree with the same RTL and tests, and the formal stage, whose inputs did not change, 1.39 times, so most of the growth lies with the machine. Its cause was not found (Verification, Continuous integration).
 - The whole reduced builds have not been laid out, and unit figures predict no whole-build layout, because each unit alone is timed with port budgets on every port.
 - The synthesized whole builds have not been proved equal to the RTL, because the equivalence checker gave no answer on them.
 - The formal proofs are bounded at 9 to 20 cycles, because unbounded proofs of the merge unit and the hazard table did not converge within minutes.
