@@ -128,6 +128,14 @@ def read_unit(name, out_dir, signoff_dir):
     return unit
 
 
+def slack_failures(worst, check, corner):
+    if negative(worst):
+        return [f"negative {check} slack at {corner.upper()}"]
+    if worst >= UNTIMED_SLACK:
+        return [f"no {check} path timed at {corner.upper()}"]
+    return []
+
+
 def failures_of(unit, period):
     failures = []
     if unit["clock_period"] != period:
@@ -137,11 +145,7 @@ def failures_of(unit, period):
                         "endpoint (6_check_setup.rpt)")
     for corner in CORNERS:
         for check in CHECKS:
-            worst = unit[f"{corner}_{check}_ws"]
-            if negative(worst):
-                failures.append(f"negative {check} slack at {corner.upper()}")
-            elif worst >= UNTIMED_SLACK:
-                failures.append(f"no {check} path timed at {corner.upper()}")
+            failures += slack_failures(unit[f"{corner}_{check}_ws"], check, corner)
     # Every driven set and clear pin is checked, but the synchronizer's own clears
     expected = unit["reset_pins"] - unit["sync_clears"]
     for corner in CORNERS:
@@ -153,10 +157,8 @@ def failures_of(unit, period):
                                 f"at {corner.upper()}")
             elif worst is None and expected > 0:
                 failures.append(f"no {check} slack at {corner.upper()}")
-            elif worst is not None and negative(worst):
-                failures.append(f"negative {check} slack at {corner.upper()}")
-            elif worst is not None and worst >= UNTIMED_SLACK:
-                failures.append(f"no {check} path timed at {corner.upper()}")
+            elif worst is not None:
+                failures += slack_failures(worst, check, corner)
     if unit["unrouted_nets"] > 0:
         failures.append("unrouted nets")
     if unit["drc"] > 0 or unit["router_drc"] > 0:
